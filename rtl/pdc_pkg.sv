@@ -10,43 +10,43 @@ package pdc_pkg;
 
   // Structs are sized for the largest build. The module parameters of
   // pdc_top select how much of each field a build uses.
-  localparam int unsigned DqWidthMax      = 64;
-  localparam int unsigned RanksMax        = 2;
-  localparam int unsigned BankGroupsMax   = 4;
-  localparam int unsigned BanksPerGroup   = 4;
-  localparam int unsigned PortsMax        = 4;
-  localparam int unsigned QueueDepthMax   = 32;
-  localparam int unsigned BufferLinesMax  = 32;
-  localparam int unsigned MergeSlotsMax   = 4;
+  localparam int unsigned DqWidthMax = 64;
+  localparam int unsigned RanksMax = 2;
+  localparam int unsigned BankGroupsMax = 4;
+  localparam int unsigned BanksPerGroup = 4;
+  localparam int unsigned PortsMax = 4;
+  localparam int unsigned QueueDepthMax = 32;
+  localparam int unsigned BufferLinesMax = 32;
+  localparam int unsigned MergeSlotsMax = 4;
   localparam int unsigned BurstsPerLineMax = 4;
-  localparam int unsigned Phases          = 2;
+  localparam int unsigned Phases = 2;
 
   // DRAM geometry, identical for x16 and x8 8 Gb devices
-  localparam int unsigned RowWidth        = 16;
-  localparam int unsigned ColWidth        = 10;
-  localparam int unsigned BurstColWidth   = ColWidth - 3;
-  localparam int unsigned DfiAddrWidth    = 18;
-  localparam int unsigned MrWidth         = 14;
-  localparam int unsigned MrCount         = 7;
+  localparam int unsigned RowWidth = 16;
+  localparam int unsigned ColWidth = 10;
+  localparam int unsigned BurstColWidth = ColWidth - 3;
+  localparam int unsigned DfiAddrWidth = 18;
+  localparam int unsigned MrWidth = 14;
+  localparam int unsigned MrCount = 7;
 
   // AXI side
-  localparam int unsigned AddrWidth       = 34;
-  localparam int unsigned LineBytes       = 64;
+  localparam int unsigned AddrWidth = 34;
+  localparam int unsigned LineBytes = 64;
   localparam int unsigned LineOffsetWidth = 6;
-  localparam int unsigned LineAddrWidth   = AddrWidth - LineOffsetWidth;
+  localparam int unsigned LineAddrWidth = AddrWidth - LineOffsetWidth;
 
   // Field widths
-  localparam int unsigned RankWidth       = 1;
-  localparam int unsigned BgWidth         = 2;
-  localparam int unsigned BankWidth       = 2;
-  localparam int unsigned BankIdWidth     = RankWidth + BgWidth + BankWidth;
-  localparam int unsigned BankIds         = 1 << BankIdWidth;
-  localparam int unsigned PortWidth       = 2;
-  localparam int unsigned SlotWidth       = 5;
-  localparam int unsigned BurstIdxWidth   = 2;
-  localparam int unsigned BeatIdxWidth    = 3;
-  localparam int unsigned MergeIdxWidth   = 2;
-  localparam int unsigned QueueIdxWidth   = 5;
+  localparam int unsigned RankWidth = 1;
+  localparam int unsigned BgWidth = 2;
+  localparam int unsigned BankWidth = 2;
+  localparam int unsigned BankIdWidth = RankWidth + BgWidth + BankWidth;
+  localparam int unsigned BankIds = 1 << BankIdWidth;
+  localparam int unsigned PortWidth = 2;
+  localparam int unsigned SlotWidth = 5;
+  localparam int unsigned BurstIdxWidth = 2;
+  localparam int unsigned BeatIdxWidth = 3;
+  localparam int unsigned MergeIdxWidth = 2;
+  localparam int unsigned QueueIdxWidth = 5;
   localparam int unsigned QueueCountWidth = QueueIdxWidth + 1;
 
   // ===========================================================================
@@ -55,19 +55,19 @@ package pdc_pkg;
 
   // A write-data fetch strobe in clock k puts that beat on dfi_wrdata_o in
   // clock k + WrFetchLead.
-  localparam int unsigned WrFetchLead     = 3;
+  localparam int unsigned WrFetchLead = 3;
 
   // Smallest tphy_wrlat + tphy_wrdata, in memory clocks, that leaves the
   // fetch its full lead. The register block refuses smaller sums.
-  localparam int unsigned MinWriteDelay   = 2 * WrFetchLead;
+  localparam int unsigned MinWriteDelay = 2 * WrFetchLead;
 
   // In-flight read tags held by pdc_dfi
-  localparam int unsigned RdFifoDepth     = 16;
+  localparam int unsigned RdFifoDepth = 16;
 
   // Statistics widths
-  localparam int unsigned StatCountWidth  = 32;
-  localparam int unsigned StatSumWidth    = 32;
-  localparam int unsigned StatMaxWidth    = 16;
+  localparam int unsigned StatCountWidth = 32;
+  localparam int unsigned StatSumWidth = 32;
+  localparam int unsigned StatMaxWidth = 16;
 
   // ===========================================================================
   // Build-dependent helpers
@@ -249,36 +249,36 @@ package pdc_pkg;
     logic [19:0] init_cke;
 
     // Refresh
-    logic [3:0]  ref_postpone;
-    logic [3:0]  ref_pullin;
-    logic [7:0]  zqcs_interval;
-    logic        refresh_en;
-    logic        zqcs_en;
+    logic [3:0] ref_postpone;
+    logic [3:0] ref_pullin;
+    logic [7:0] zqcs_interval;
+    logic       refresh_en;
+    logic       zqcs_en;
 
     // PHY latencies and ODT
-    logic [5:0]  tphy_wrlat;
-    logic [3:0]  tphy_wrdata;
-    logic [5:0]  trddata_en;
-    logic [1:0]  odt_wr_rank0;
-    logic [1:0]  odt_wr_rank1;
-    logic [1:0]  odt_rd_rank0;
-    logic [1:0]  odt_rd_rank1;
+    logic [5:0] tphy_wrlat;
+    logic [3:0] tphy_wrdata;
+    logic [5:0] trddata_en;
+    logic [1:0] odt_wr_rank0;
+    logic [1:0] odt_wr_rank1;
+    logic [1:0] odt_rd_rank0;
+    logic [1:0] odt_rd_rank1;
 
     // Address map and data modes
-    map_mode_e   map_mode;
-    logic        dm_en;
-    logic        wr_dbi_en;
-    logic        rd_dbi_en;
+    map_mode_e map_mode;
+    logic      dm_en;
+    logic      wr_dbi_en;
+    logic      rd_dbi_en;
 
     // Scheduler
     logic [QueueCountWidth-1:0] wq_high;
     logic [QueueCountWidth-1:0] wq_low;
-    logic [11:0] rd_age_limit;
-    logic [11:0] wr_age_limit;
-    logic        rt_en;
-    logic [PortWidth-1:0] rt_port;
+    logic [11:0]                rd_age_limit;
+    logic [11:0]                wr_age_limit;
+    logic                       rt_en;
+    logic [PortWidth-1:0]       rt_port;
     logic [QueueCountWidth-1:0] rt_reserve;
-    logic [SlotWidth:0] rt_max_lines;
+    logic [SlotWidth:0]         rt_max_lines;
 
     // Mode-register image, A13:A0
     logic [MrCount-1:0][MrWidth-1:0] mr;

@@ -3,27 +3,27 @@
 // =============================================================================
 
 module pdc_fifo #(
-  parameter int unsigned Width = 8,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1,
-  localparam int unsigned CountWidth = $clog2(Depth + 1)
+    parameter  int unsigned Width      = 8,
+    parameter  int unsigned Depth      = 4,
+    localparam int unsigned PtrWidth   = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  push_i,
-  input  logic [Width-1:0]      data_i,
-  input  logic                  pop_i,
-  output logic [Width-1:0]      data_o,
-  output logic                  empty_o,
-  output logic                  full_o,
-  output logic [CountWidth-1:0] count_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  push_i,
+    input  logic [     Width-1:0] data_i,
+    input  logic                  pop_i,
+    output logic [     Width-1:0] data_o,
+    output logic                  empty_o,
+    output logic                  full_o,
+    output logic [CountWidth-1:0] count_o
 );
 
   `include "pdc_assert.svh"
 
-  logic [Width-1:0]      mem_q[Depth];
-  logic [PtrWidth-1:0]   wr_ptr_q;
-  logic [PtrWidth-1:0]   rd_ptr_q;
+  logic [     Width-1:0] mem_q    [Depth];
+  logic [  PtrWidth-1:0] wr_ptr_q;
+  logic [  PtrWidth-1:0] rd_ptr_q;
   logic [CountWidth-1:0] count_q;
 
   function automatic logic [PtrWidth-1:0] next_ptr(input logic [PtrWidth-1:0] ptr);

@@ -1,0 +1,57 @@
+# =============================================================================
+# Makefile : lint, test, elab, model, mutants, synth
+# =============================================================================
+
+export PDC_ROOT := $(CURDIR)
+BUILD_DIR       ?= $(PDC_ROOT)/build
+JOBS            ?= $(shell nproc)
+
+# Shipped builds: name and parameter overrides
+BUILDS          := default dq32_x8_r2 dq16_r2_p1 dq16_x8_d24
+PARAMS_default     :=
+PARAMS_dq32_x8_r2  := -GDQ_WIDTH=32 -GDEVICE_WIDTH=8 -GRANKS=2 -GQUEUE_DEPTH=16 -GPORTS=2
+PARAMS_dq16_r2_p1  := -GDQ_WIDTH=16 -GDEVICE_WIDTH=16 -GRANKS=2 -GQUEUE_DEPTH=8 -GPORTS=1
+PARAMS_dq16_x8_d24 := -GDQ_WIDTH=16 -GDEVICE_WIDTH=8 -GRANKS=1 -GQUEUE_DEPTH=24 -GPORTS=3
+
+VERILATOR       ?= verilator
+SLANG           ?= slang
+YOSYS           ?= yosys
+
+.PHONY: all lint test elab model mutants synth pnr format clean
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on every shipped build
+# -----------------------------------------------------------------------------
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall -f rtl/pdc.f rtl/lint.vlt --top-module pdc_top $(PARAMS_$*)
+	$(SLANG) -f rtl/pdc.f --top pdc_top -Weverything -Wno-unused-but-set-variable $(PARAMS_$*) -q
+
+# -----------------------------------------------------------------------------
+# Elaboration: Yosys reads the whole design and checks structure
+# -----------------------------------------------------------------------------
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl -- $(PARAMS_$*)
+
+# -----------------------------------------------------------------------------
+# Tests: unit benches and the top-level testbench
+# -----------------------------------------------------------------------------
+
+UNIT_TARGETS :=
+-include $(wildcard dv/unit/*/unit.mk)
+-include dv/dv.mk
+
+test: $(UNIT_TARGETS) $(TOP_TEST_TARGETS)
+
+format:
+	verible-verilog-format --flagfile=.verible-format --inplace $(shell find rtl dv -name '*.sv')
+
+clean:
+	rm -rf $(BUILD_DIR)

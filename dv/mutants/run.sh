@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : apply each mutant to a copy and run its test
+# =============================================================================
+# Usage: run.sh [ID...]   (all rows when no ID is given)
+# A mutant is killed when its test fails. A build error or a wall-clock
+# time-out is reported as such and never counts as a kill.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+root=$PWD
+table=dv/mutants/mutants.tsv
+work=${BUILD_DIR:-$root/build}/mutants
+limit=${MUTANT_TIMEOUT:-900}
+
+killed=0
+survived=0
+broken=0
+while IFS=$'\t' read -r id unit kind file line old new test; do
+  [[ $id == M* ]] || continue
+  if (($#)) && [[ " $* " != *" $id "* ]]; then continue; fi
+
+  copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r Makefile rtl dv sw syn "$copy"/
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
+  if [[ $current != "$old" ]]; then
+    echo "mutant $id: line $file:$line no longer holds the drawn text"
+    broken=$((broken + 1))
+    continue
+  fi
+  OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' "$copy/$file"
+
+  log=$copy/run.log
+  timeout "$limit" make -C "$copy" --no-print-directory PDC_ROOT="$copy" \
+    BUILD_DIR="$copy/build" "$test" >"$log" 2>&1
+  status=$?
+  if grep -q -E '%Error|error:' "$log" && ! grep -q -E 'passed, [0-9]+ failed' "$log"; then
+    echo "mutant $id ($unit $kind): build error, not a kill"
+    broken=$((broken + 1))
+  elif ((status == 124)); then
+    echo "mutant $id ($unit $kind): wall-clock time-out, not a kill"
+    survived=$((survived + 1))
+  elif ((status != 0)); then
+    echo "mutant $id ($unit $kind): killed by $test"
+    killed=$((killed + 1))
+  else
+    echo "mutant $id ($unit $kind): survived $test"
+    survived=$((survived + 1))
+  fi
+done <"$table"
+
+echo "mutants: $killed passed, $((survived + broken)) failed"
+((survived + broken == 0))

@@ -17,7 +17,7 @@ VERILATOR       ?= verilator
 SLANG           ?= slang
 YOSYS           ?= yosys
 
-.PHONY: all lint test elab model mutants synth pnr format clean
+.PHONY: all ci lint test elab formal model mutants synth pnr format clean
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -38,7 +38,7 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl -- $(PARAMS_$*)
+	PDC_PARAMS="$(PARAMS_$*)" TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
 
 # -----------------------------------------------------------------------------
 # Tests: unit benches and the top-level testbench
@@ -50,8 +50,36 @@ UNIT_TARGETS :=
 
 test: $(UNIT_TARGETS) $(TOP_TEST_TARGETS)
 
+# -----------------------------------------------------------------------------
+# Formal proofs, Murphi models and mutants
+# -----------------------------------------------------------------------------
+
+FORMAL_TARGETS :=
+-include $(wildcard dv/formal/*/*.mk)
+-include dv/model/model.mk
+
+formal: $(FORMAL_TARGETS)
+
+mutants:
+	dv/mutants/run.sh
+
 format:
 	verible-verilog-format --flagfile=.verible-format --inplace $(shell find rtl dv -name '*.sv')
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# -----------------------------------------------------------------------------
+# CI: every per-landing check, one closing line
+# -----------------------------------------------------------------------------
+
+CI_STEPS ?= lint test elab
+
+ci:
+	@pass=0; fail=0; \
+	for step in $(CI_STEPS); do \
+	  if $(MAKE) --no-print-directory $$step; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "ci: step $$step failed"; fi; \
+	done; \
+	echo "ci: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0

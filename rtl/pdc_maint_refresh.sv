@@ -1,0 +1,133 @@
+// =============================================================================
+// pdc_maint_refresh.sv : refresh debt and ZQCS interval per rank
+// =============================================================================
+
+module pdc_maint_refresh
+  import pdc_pkg::*;
+#(
+    parameter int unsigned RANKS = 1
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  cfg_t                cfg_i,
+    input  logic                run_i,
+    input  logic [RanksMax-1:0] rank_idle_i,
+    input  logic [RanksMax-1:0] ref_done_i,
+    input  logic [RanksMax-1:0] zqcs_done_i,
+    input  logic [RanksMax-1:0] clear_i,
+    output logic [RanksMax-1:0] force_o,
+    output logic [RanksMax-1:0] want_o,
+    output logic [RanksMax-1:0] owed_o,
+    output logic [RanksMax-1:0] zqcs_due_o
+);
+
+  `include "pdc_assert.svh"
+
+  // DDR4 lets at most eight refreshes be postponed or pulled in
+  localparam int unsigned MaxOwed = 8;
+  localparam int unsigned DebtWidth = 5;
+  localparam int unsigned TimerWidth = $bits(cfg_i.refi) + 1;
+  localparam int unsigned LimitWidth = $bits(cfg_i.ref_postpone);
+  localparam int unsigned ZqCountWidth = $bits(cfg_i.zqcs_interval);
+  localparam logic [TimerWidth-1:0] TimerStep = TimerWidth'(2'd2);
+
+  // ===========================================================================
+  // Limits
+  // ===========================================================================
+
+  // With refresh disabled only the DDR4 limit forces a refresh. A postpone
+  // limit of zero still lets one refresh fall due before it is forced.
+  logic [LimitWidth-1:0] force_limit_q;
+  logic [LimitWidth-1:0] pullin_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_limit_q  <= LimitWidth'(MaxOwed);
+      pullin_limit_q <= '0;
+    end else begin
+      if (!cfg_i.refresh_en || (cfg_i.ref_postpone > LimitWidth'(MaxOwed))) begin
+        force_limit_q <= LimitWidth'(MaxOwed);
+      end else if (cfg_i.ref_postpone == '0) begin
+        force_limit_q <= LimitWidth'(1);
+      end else begin
+        force_limit_q <= cfg_i.ref_postpone;
+      end
+      pullin_limit_q <= (cfg_i.ref_pullin > LimitWidth'(MaxOwed)) ? LimitWidth'(MaxOwed) :
+          cfg_i.ref_pullin;
+    end
+  end
+
+  // ===========================================================================
+  // tREFI timer
+  // ===========================================================================
+
+  // The timer counts memory clocks, two per clock, and carries the remainder
+  // into the next interval so the average period is exactly tREFI.
+  logic [TimerWidth-1:0] timer_q;
+  logic                  tick;
+
+  assign tick = run_i && (timer_q <= TimerStep);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_q <= '0;
+    end else if (!run_i) begin
+      timer_q <= TimerWidth'(cfg_i.refi);
+    end else if (tick) begin
+      timer_q <= (timer_q + TimerWidth'(cfg_i.refi) > TimerStep) ?
+          timer_q + TimerWidth'(cfg_i.refi) - TimerStep : '0;
+    end else begin
+      timer_q <= timer_q - TimerStep;
+    end
+  end
+
+  // ===========================================================================
+  // Debt and ZQCS count per rank
+  // ===========================================================================
+
+  for (genvar r = 0; r < RanksMax; r++) begin : g_rank
+    if (r < RANKS) begin : g_used
+      logic signed [   DebtWidth-1:0] debt_q;
+      logic        [ZqCountWidth-1:0] zq_count_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          debt_q <= '0;
+        end else if (clear_i[r]) begin
+          debt_q <= '0;
+        end else begin
+          debt_q <= debt_q + $signed(DebtWidth'(tick)) - $signed(DebtWidth'(ref_done_i[r]));
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          zq_count_q <= '0;
+        end else if (zqcs_done_i[r]) begin
+          zq_count_q <= '0;
+        end else if (ref_done_i[r] && (zq_count_q != '1)) begin
+          zq_count_q <= zq_count_q + 1'b1;
+        end
+      end
+
+      assign force_o[r] = (debt_q >= $signed({1'b0, force_limit_q}));
+      assign want_o[r] = cfg_i.refresh_en && rank_idle_i[r] && (debt_q + $signed(
+          {1'b0, pullin_limit_q}
+      ) > 0);
+      assign owed_o[r] = (debt_q > 0);
+      assign zqcs_due_o[r] = cfg_i.zqcs_en &&
+          ({1'b0, zq_count_q} + 1'b1 >= {1'b0, cfg_i.zqcs_interval});
+
+      `PDC_ASSERT(AtMostEightOwed, debt_q <= $signed(DebtWidth'(MaxOwed)))
+      `PDC_ASSERT(AtMostEightAhead, debt_q >= -$signed(DebtWidth'(MaxOwed)))
+    end else begin : g_unused
+      assign force_o[r]    = 1'b0;
+      assign want_o[r]     = 1'b0;
+      assign owed_o[r]     = 1'b0;
+      assign zqcs_due_o[r] = 1'b0;
+    end
+  end
+
+  `PDC_COVER(RefreshForced, |force_o)
+
+endmodule

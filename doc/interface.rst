@@ -587,24 +587,31 @@ then issues ZQCL, waits tZQinit and tDLLK, and sets ``STATUS.INIT_DONE``.
 10.2 Refresh and ZQ calibration
 -------------------------------
 
-Each rank owes one refresh per tREFI from the end of init. While the rank has
-no queued request, owed refreshes are issued early, up to ``REF_PULLIN``
-refreshes ahead. Under traffic they are postponed until ``REF_POSTPONE`` are
-owed. The refresh is then forced: the rank's activates and column commands
-stop, PREA is issued once legal, then REF. No rank ever owes more than eight
-refreshes. When ``CTRL.ZQCS_EN`` is set, ZQCS follows the refresh of a rank
-after every ``ZQCS_INTERVAL`` refreshes of that rank. ``CTRL.REFRESH_EN`` off
-stops early refreshes only, so forced refreshes still keep the debt within
-the limit.
+Each rank owes one refresh per tREFI, counted from the clock in which
+``STATUS.INIT_DONE`` is set, with an average period of exactly tREFI. While
+the rank has no queued request and ``CTRL.REFRESH_EN`` is set, owed
+refreshes are issued early, up to ``REF_PULLIN`` refreshes ahead. Under
+traffic they are postponed. When the rank owes ``REF_POSTPONE`` refreshes (or
+eight with ``REFRESH_EN`` clear) the refresh is forced: the rank's activates
+and column commands stop, PREA is issued once legal, then REF. Every refresh,
+early or forced, is the same sequence of PREA and REF, one rank at a time,
+lowest rank first, and forced refreshes go ahead of early ones. No rank ever
+owes more than eight refreshes.
+
+When ``CTRL.ZQCS_EN`` is set, ZQCS follows the REF that completes every
+``ZQCS_INTERVAL`` refreshes of a rank (an interval of 0 counts as 1).
 
 10.3 Self-refresh
 -----------------
 
 Setting ``CTRL.SR_REQ`` stops admission. Once the queues and the reads in
-flight have drained, every rank is precharged, owed refreshes are cleared and
-SRE is issued, and ``STATUS.SR_ACTIVE`` is set. Clearing ``SR_REQ`` issues SRX
-after tCKESR. Commands other than READ may follow after tXS, and READ after
-tXSDLL. Static registers may be written while ``SR_ACTIVE`` is set.
+flight have drained, every rank is precharged, every owed refresh is issued,
+and SRE is sent to each rank. ``STATUS.SR_ACTIVE`` is then set, and the
+refresh count stops with nothing owed. Clearing ``SR_REQ`` sends SRX to each
+rank after tCKESR, clears ``SR_ACTIVE`` and restarts the refresh count.
+Commands other than READ follow after tXS, and READ after tXSDLL. Clearing
+``SR_REQ`` before SRE abandons the entry after the PREAs. Static registers
+may be written while ``SR_ACTIVE`` is set.
 
 10.4 Mode-register writes and data-mode changes
 -----------------------------------------------
@@ -612,7 +619,9 @@ tXSDLL. Static registers may be written while ``SR_ACTIVE`` is set.
 Writing ``MRS_CMD`` with ``GO`` set and an index writes that mode register from
 the image to every rank. Admission stops, the queues and the reads in flight
 drain, the ranks are precharged, the register is written, tMOD passes and
-admission restarts. ``STATUS.MRS_BUSY`` is set meanwhile. A write of MR5
+admission restarts. ``STATUS.MRS_BUSY`` is set meanwhile, and each register is written to rank 0
+and then rank 1 before tMOD. A pending mode-register write goes ahead of a
+self-refresh request. A write of MR5
 also switches the data modes of section 8 at the end of tMOD, while nothing
 is queued. A write of MR0 with bit 8 (DLL reset) set holds every READ for
 tDLLK after it.

@@ -304,7 +304,10 @@ watermark and a read is waiting. An urgent or age-expired write holds write
 mode until its WRITE has issued. A real-time read eligible for its CAS ends
 write mode at once. An age-expired read ends write mode after at most
 ``WriteBurstLimit`` WRITEs, and expired reads and expired writes then take
-turns, so neither direction starves. Row commands may prepare banks for the
+turns, so neither direction starves. Only an entry that may use its bank under the
+reservations holds, starts or ends a direction. An expired read ends write
+mode at once when every queued write is blocked by a reservation, and an
+expired read that waits on a write claims no turn. Row commands may prepare banks for the
 other mode when no entry of the current mode needs that bank.
 
 With DM off, a partial write first issues a merge READ into a free merge

@@ -1,0 +1,431 @@
+-- =============================================================================
+-- pdc_hazard.m : same-line hazard protocol, two ports and one line
+-- =============================================================================
+
+-- =============================================================================
+-- Sizes and switches
+-- =============================================================================
+
+const
+  PORTS:       2;
+  WRITES:      3;     -- write transactions in a run, over all ports
+  READS:       2;     -- read transactions in a run, per port
+  LANES:       2;     -- byte groups of the line; a partial write sets lane 0
+  BUFFER:      2;     -- write-buffer lines per port
+  QUEUE:       2;     -- write-queue entries, one more than the rule allows
+  FLIGHT:      3;     -- in-flight read tags
+
+  -- Protocol switches. The shipped design sets all of them; model.mk clears
+  -- one at a time to replay the counterexamples listed in doc/models.rst.
+  WRITE_HOLD:       true;   -- a write that meets a queued write is held
+  IN_SPLIT_COMPARE: true;   -- the lookup also compares the line being written
+  READ_DEPENDS:     true;   -- a read that meets a queued write waits for it
+
+type
+  port_t:  0..PORTS-1;
+  wid_t:   0..WRITES;       -- 0 is the data present at reset
+  lane_t:  0..LANES-1;
+  qidx_t:  0..QUEUE-1;
+  fidx_t:  0..FLIGHT-1;
+  count_t: 0..FLIGHT;
+  seq_t:   0..WRITES;
+  data_t:  array [lane_t] of wid_t;
+  wmask_t: array [wid_t] of boolean;
+
+  write_state_t: enum { W_NONE, W_PRESENTED, W_QUEUED, W_DONE };
+  read_state_t:  enum { R_IDLE, R_PRESENTED, R_WAITING };
+  merge_state_t: enum { M_FREE, M_READING, M_FILLED };
+
+  write_t: record
+    state:   write_state_t;
+    port:    port_t;
+    partial: boolean;
+    seq:     seq_t;         -- order of its WRITE at the DRAM
+    before:  wmask_t;       -- writes answered before its AW
+  end;
+
+  port_rec_t: record
+    rd:         read_state_t;
+    rd_left:    0..READS;
+    rd_before:  wmask_t;    -- writes answered before the AR
+    wr_present: wid_t;      -- write on the request channel, 0 for none
+    buffered:   0..BUFFER;  -- write-buffer lines in use
+  end;
+
+  wq_entry_t: record
+    valid: boolean;
+    wid:   wid_t;
+    merged: boolean;
+  end;
+
+  rq_entry_t: record
+    valid: boolean;
+    dep:   wid_t;           -- queued write it waits for, 0 for none
+  end;
+
+  flight_t: record
+    to_merge: boolean;
+    port:     port_t;
+    data:     data_t;
+  end;
+
+var
+  -- Ports and transactions
+  ports:      array [port_t] of port_rec_t;
+  writes:     array [wid_t] of write_t;
+  next_wid:   wid_t;
+
+  -- map_arb: lookup stage and write stage
+  lk_valid:   boolean;
+  lk_wid:     wid_t;
+  wb_valid:   boolean;
+  wb_wid:     wid_t;
+
+  -- Scheduler queues and merge slot
+  wq:         array [qidx_t] of wq_entry_t;
+  rq:         array [port_t] of rq_entry_t;
+  merge:      merge_state_t;
+  merge_wid:  wid_t;
+  merge_data: data_t;
+
+  -- DRAM and the in-flight read FIFO
+  mem:        data_t;
+  mem_seq:    seq_t;
+  flight:     array [fidx_t] of flight_t;
+  flight_n:   count_t;
+
+-- =============================================================================
+-- Helpers
+-- =============================================================================
+
+function answered(): wmask_t;
+var mask: wmask_t;
+begin
+  for w: wid_t do
+    mask[w] := (w != 0) & (writes[w].state = W_QUEUED | writes[w].state = W_DONE);
+  end;
+  return mask;
+end;
+
+function writes_lane(w: wid_t; l: lane_t): boolean;
+begin
+  if w = 0 then return false; endif;
+  return l = 0 | !writes[w].partial;
+end;
+
+function wq_holds_line(): boolean;
+begin
+  return exists i: qidx_t do wq[i].valid end;
+end;
+
+function wq_wid(): wid_t;
+var found: wid_t;
+begin
+  found := 0;
+  for i: qidx_t do
+    if wq[i].valid then found := wq[i].wid; endif;
+  end;
+  return found;
+end;
+
+procedure flight_push(to_merge: boolean; p: port_t);
+begin
+  assert flight_n < FLIGHT "in-flight read FIFO overflow";
+  flight[flight_n].to_merge := to_merge;
+  flight[flight_n].port := p;
+  flight[flight_n].data := mem;
+  flight_n := flight_n + 1;
+end;
+
+procedure flight_pop();
+begin
+  for i: fidx_t do
+    if i + 1 < flight_n then
+      flight[i] := flight[i + 1];
+    endif;
+  end;
+  flight_n := flight_n - 1;
+  undefine flight[flight_n];
+end;
+
+-- Every lane returns the newest write answered before the AR, or a later one
+procedure check_read(p: port_t; data: data_t);
+var v: wid_t;
+begin
+  for l: lane_t do
+    v := data[l];
+    assert v = 0 | writes_lane(v, l) "read returned bytes no write put there";
+    for w: wid_t do
+      if ports[p].rd_before[w] & writes_lane(w, l) then
+        assert writes[w].state = W_DONE "read passed a write answered before its AR";
+        assert v != 0 "read returned reset data over an answered write";
+        assert writes[v].seq >= writes[w].seq "read returned data older than an answered write";
+      endif;
+    end;
+  end;
+end;
+
+procedure queue_write(w: wid_t);
+var placed: boolean;
+begin
+  placed := false;
+  for i: qidx_t do
+    if !placed & !wq[i].valid then
+      wq[i].valid := true;
+      wq[i].wid := w;
+      wq[i].merged := false;
+      placed := true;
+    endif;
+  end;
+  assert placed "write queue overflow";
+  if writes[w].state != W_PRESENTED then
+    error "queue write of a write that is not presented";
+  endif;
+  writes[w].state := W_QUEUED;
+  ports[writes[w].port].wr_present := 0;
+end;
+
+-- =============================================================================
+-- Ports
+-- =============================================================================
+
+ruleset p: port_t do
+
+  rule "AR"
+    ports[p].rd = R_IDLE & ports[p].rd_left > 0
+  ==>
+  begin
+    ports[p].rd := R_PRESENTED;
+    ports[p].rd_left := ports[p].rd_left - 1;
+    ports[p].rd_before := answered();
+  end;
+
+  ruleset partial: boolean do
+    rule "AW and W"
+      ports[p].wr_present = 0 & ports[p].buffered < BUFFER & next_wid < WRITES
+    ==>
+    begin
+      next_wid := next_wid + 1;
+      writes[next_wid].state := W_PRESENTED;
+      writes[next_wid].port := p;
+      writes[next_wid].partial := partial;
+      writes[next_wid].seq := 0;
+      writes[next_wid].before := answered();
+      ports[p].wr_present := next_wid;
+      ports[p].buffered := ports[p].buffered + 1;
+    end;
+  end;
+
+  -- map_arb: read admission, with its dependency on a queued write
+  rule "read admitted"
+    ports[p].rd = R_PRESENTED
+  ==>
+  begin
+    if rq[p].valid then error "read queue entry of port already in use"; endif;
+    rq[p].valid := true;
+    rq[p].dep := 0;
+    if READ_DEPENDS then rq[p].dep := wq_wid(); endif;
+    ports[p].rd := R_WAITING;
+  end;
+
+  -- map_arb: a presented write enters the lookup stage
+  rule "write to lookup"
+    !lk_valid & ports[p].wr_present != 0 &
+    !(wb_valid & wb_wid = ports[p].wr_present)
+  ==>
+  begin
+    lk_valid := true;
+    lk_wid := ports[p].wr_present;
+  end;
+
+  -- Scheduler: READ of a read with no open dependency
+  rule "READ"
+    rq[p].valid & rq[p].dep = 0 & flight_n < FLIGHT
+  ==>
+  begin
+    flight_push(false, p);
+    rq[p].valid := false;
+    undefine rq[p].dep;
+  end;
+
+end;
+
+-- =============================================================================
+-- map_arb write path
+-- =============================================================================
+
+-- The lookup is evaluated on the state of this clock. When the write stage
+-- writes its last burst in the same clock, the held line moves up behind it.
+function lookup_hit(): boolean;
+begin
+  return (WRITE_HOLD & wq_holds_line()) | (IN_SPLIT_COMPARE & wb_valid);
+end;
+
+rule "lookup moves to empty write stage"
+  lk_valid & !wb_valid & !lookup_hit()
+==>
+begin
+  wb_valid := true;
+  wb_wid := lk_wid;
+  lk_valid := false;
+  undefine lk_wid;
+end;
+
+rule "queue write, B response"
+  wb_valid
+==>
+var move: boolean;
+begin
+  move := lk_valid & !lookup_hit();
+  queue_write(wb_wid);
+  if move then
+    wb_wid := lk_wid;
+    lk_valid := false;
+    undefine lk_wid;
+  else
+    wb_valid := false;
+    undefine wb_wid;
+  endif;
+end;
+
+-- =============================================================================
+-- Scheduler write drain and merge
+-- =============================================================================
+
+ruleset i: qidx_t do
+
+  rule "merge READ"
+    wq[i].valid & writes[wq[i].wid].partial & !wq[i].merged & merge = M_FREE &
+    flight_n < FLIGHT
+  ==>
+  begin
+    merge := M_READING;
+    merge_wid := wq[i].wid;
+    flight_push(true, 0);
+  end;
+
+  rule "WRITE"
+    wq[i].valid & (!writes[wq[i].wid].partial | wq[i].merged)
+  ==>
+  var w: wid_t;
+  begin
+    w := wq[i].wid;
+    if writes[w].state != W_QUEUED then error "WRITE of a write that is not queued"; endif;
+    for v: wid_t do
+      if writes[w].before[v] & writes[v].state != W_DONE then
+        error "WRITE overtook a write answered before its AW";
+      endif;
+    end;
+
+    -- A partial write fills lane 1 from its merge slot
+    mem[0] := w;
+    if writes[w].partial then
+      if merge != M_FILLED | merge_wid != w then error "partial WRITE without its merge data"; endif;
+      mem[1] := merge_data[1];
+      merge := M_FREE;
+      undefine merge_wid;
+      undefine merge_data;
+    else
+      mem[1] := w;
+    endif;
+
+    mem_seq := mem_seq + 1;
+    writes[w].state := W_DONE;
+    writes[w].seq := mem_seq;
+    ports[writes[w].port].buffered := ports[writes[w].port].buffered - 1;
+    for p: port_t do
+      if rq[p].valid & rq[p].dep = w then rq[p].dep := 0; endif;
+    end;
+    wq[i].valid := false;
+    undefine wq[i].wid;
+    undefine wq[i].merged;
+  end;
+
+end;
+
+-- =============================================================================
+-- Read return
+-- =============================================================================
+
+rule "read data"
+  flight_n > 0
+==>
+var head: flight_t;
+begin
+  head := flight[0];
+  flight_pop();
+  if head.to_merge then
+    if merge != M_READING then error "merge data with no merge READ open"; endif;
+    merge := M_FILLED;
+    merge_data := head.data;
+    for i: qidx_t do
+      if wq[i].valid & wq[i].wid = merge_wid then wq[i].merged := true; endif;
+    end;
+  else
+    if ports[head.port].rd != R_WAITING then error "read data for a port not waiting"; endif;
+    check_read(head.port, head.data);
+    ports[head.port].rd := R_IDLE;
+    undefine ports[head.port].rd_before;
+  endif;
+end;
+
+-- =============================================================================
+-- Start state and properties
+-- =============================================================================
+
+startstate
+begin
+  for p: port_t do
+    ports[p].rd := R_IDLE;
+    ports[p].rd_left := READS;
+    undefine ports[p].rd_before;
+    ports[p].wr_present := 0;
+    ports[p].buffered := 0;
+    rq[p].valid := false;
+    undefine rq[p].dep;
+  end;
+  for w: wid_t do
+    writes[w].state := W_NONE;
+    undefine writes[w].port;
+    undefine writes[w].partial;
+    writes[w].seq := 0;
+    undefine writes[w].before;
+  end;
+  next_wid := 0;
+  lk_valid := false;
+  undefine lk_wid;
+  wb_valid := false;
+  undefine wb_wid;
+  for i: qidx_t do
+    wq[i].valid := false;
+    undefine wq[i].wid;
+    undefine wq[i].merged;
+  end;
+  merge := M_FREE;
+  undefine merge_wid;
+  undefine merge_data;
+  for l: lane_t do mem[l] := 0; end;
+  mem_seq := 0;
+  undefine flight;
+  flight_n := 0;
+end;
+
+invariant "at most one queued write per line"
+  forall i: qidx_t do forall j: qidx_t do
+    (i = j | !wq[i].valid | !wq[j].valid)
+  end end;
+
+invariant "merge slot belongs to a queued partial write"
+  merge = M_FREE |
+  exists i: qidx_t do wq[i].valid & wq[i].wid = merge_wid & writes[merge_wid].partial end;
+
+invariant "read dependency names the queued write"
+  forall p: port_t do
+    !rq[p].valid | isundefined(rq[p].dep) | rq[p].dep = 0 |
+    exists i: qidx_t do wq[i].valid & wq[i].wid = rq[p].dep end
+  end;
+
+liveness "every transaction completes"
+  next_wid = WRITES &
+  (forall w: wid_t do w = 0 | writes[w].state = W_DONE end) &
+  (forall p: port_t do ports[p].rd = R_IDLE & ports[p].rd_left = 0 end);

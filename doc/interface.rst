@@ -346,34 +346,133 @@ x16 and two bits on x8. The rank bit exists only with two ranks.
      - as mode 1, then the bank group is XORed with the low bank-group-width
        bits of the row, and the bank with the next two row bits
 
-The default build (DQ 64, x16, one rank) maps as follows.
+The address bits of every field are listed below for each build. In mode 2
+the bank group and bank are then XORed with the row bits as stated above.
 
 .. list-table::
    :header-rows: 1
 
    * - MAP_MODE
-     - Row
-     - Column 9:3
+     - DQ
+     - Device
+     - Burst index
+     - Column above burst
      - Bank
      - Bank group
+     - Row
+     - Rank
    * - 0
-     - 31:16
+     - 64
+     - x16
+     - none
      - 12:6
      - 14:13
      - 15
-   * - 1
      - 31:16
+     - 32
+   * - 0
+     - 64
+     - x8
+     - none
+     - 12:6
+     - 14:13
+     - 16:15
+     - 32:17
+     - 33
+   * - 0
+     - 32
+     - x16
+     - 5
+     - 11:6
+     - 13:12
+     - 14
+     - 30:15
+     - 31
+   * - 0
+     - 32
+     - x8
+     - 5
+     - 11:6
+     - 13:12
+     - 15:14
+     - 31:16
+     - 32
+   * - 0
+     - 16
+     - x16
+     - 5:4
+     - 10:6
+     - 12:11
+     - 13
+     - 29:14
+     - 30
+   * - 0
+     - 16
+     - x8
+     - 5:4
+     - 10:6
+     - 12:11
+     - 14:13
+     - 30:15
+     - 31
+   * - 1, 2
+     - 64
+     - x16
+     - none
      - 15:9
      - 8:7
      - 6
-   * - 2
      - 31:16
-     - 15:9
-     - 8:7 xor row 2:1
-     - 6 xor row 0
+     - 32
+   * - 1, 2
+     - 64
+     - x8
+     - none
+     - 16:10
+     - 9:8
+     - 7:6
+     - 32:17
+     - 33
+   * - 1, 2
+     - 32
+     - x16
+     - 5
+     - 14:9
+     - 8:7
+     - 6
+     - 30:15
+     - 31
+   * - 1, 2
+     - 32
+     - x8
+     - 5
+     - 15:10
+     - 9:8
+     - 7:6
+     - 31:16
+     - 32
+   * - 1, 2
+     - 16
+     - x16
+     - 5:4
+     - 13:9
+     - 8:7
+     - 6
+     - 29:14
+     - 30
+   * - 1, 2
+     - 16
+     - x8
+     - 5:4
+     - 14:10
+     - 9:8
+     - 7:6
+     - 30:15
+     - 31
 
-With two ranks the rank is the next bit above the row. Column bits 2:0 of
-every access are zero, and each burst is a BL8 access starting at its column.
+The rank bit exists only with two ranks, and higher address bits are ignored.
+Column bits 2:0 of every access are zero, and each burst is a BL8 access
+starting at its column.
 
 7. Ordering and collisions
 ==========================

@@ -36,7 +36,7 @@ candidates() {
 next_id=$(($(grep -c '^M' "$table" 2>/dev/null || true) + 1))
 
 draw() {
-  local kind=$1 want=$2 got=0 row file rest line text i
+  local kind=$1 want=$2 got=0 row file rest line text i lhs rhs
   while IFS= read -r row; do
     ((got < want)) || break
     file=${row%%:*}
@@ -50,11 +50,18 @@ draw() {
     fi
     awk -F'\t' -v f="$file" -v l="$line" '$4 == f && $5 == l { found = 1 } END { exit !found }' \
       "$table" 2>/dev/null && continue
+    # Mutate only the right-hand side, so an assignment stays an assignment
+    lhs=""
+    rhs=$text
+    if [[ $text =~ ^([^=\(]*[^=!\<\>\ ]\ *(\<=|=)\ ) ]]; then
+      lhs=${BASH_REMATCH[1]}
+      rhs=${text#"$lhs"}
+    fi
     for i in "${!old_text[@]}"; do
-      if [[ $text == *"${old_text[i]}"* ]]; then
+      if [[ $rhs == *"${old_text[i]}"* ]]; then
         printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "M$next_id" "$unit" "$kind" "$file" "$line" \
           "$(sed 's/^[[:space:]]*//' <<<"$text")" \
-          "$(sed 's/^[[:space:]]*//' <<<"${text/"${old_text[i]}"/"${new_text[i]}"}")" \
+          "$(sed 's/^[[:space:]]*//' <<<"$lhs${rhs/"${old_text[i]}"/"${new_text[i]}"}")" \
           "$test" >>"$table"
         next_id=$((next_id + 1))
         got=$((got + 1))

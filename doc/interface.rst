@@ -731,12 +731,15 @@ tDLLK after it.
 11.1 Access
 -----------
 
-Every register is 32 bits at a word offset. Bits not listed read as zero and
-ignore writes. Access classes are RW (read and write), RO (read-only), W1C
+Every register is 32 bits at a word offset, and address bits 1:0 are
+ignored. Bits not listed read as zero and ignore writes. ``apb_pready_o`` is
+low only while ``rst_ni`` is low. A transfer whose setup phase fell in reset
+ends with PSLVERR and has no effect. Access classes are RW (read and write), RO (read-only), W1C
 (write 1 to clear), W1S (write 1 to set, cleared only by reset) and WO (write
 only, reads 0). Static registers hold the DRAM and PHY setup and may be
-written only before ``CTRL.START`` is set or while ``STATUS.SR_ACTIVE`` is
-set. Dynamic registers may be written at any time and take effect within a
+written only before ``CTRL.START`` is set, or while both ``STATUS.SR_ACTIVE``
+and ``CTRL.SR_REQ`` are set (clearing ``SR_REQ`` closes them during the exit
+from self-refresh). Dynamic registers may be written at any time and take effect within a
 few clocks. The C header ``sw/pdc_regs.h`` gives every offset, mask and reset
 value.
 
@@ -1050,6 +1053,12 @@ Registers of ports that the build does not have read 0.
      - PORT_RD_LAT_MAX
      - 15:0 largest latency in controller clocks
 
+``MRS_CMD.INDEX`` reads back, and ``GO`` reads 1 from an accepted write until
+the register has been written to every rank. A write of ``MRS_CMD`` without
+the strobe of byte 1 updates ``INDEX`` only. An error event in the same clock
+as a write 1 to clear its ``ERR_STATUS`` bit leaves the bit set, and
+``irq_o`` follows an event by two clocks.
+
 11.3 Refused accesses
 ---------------------
 
@@ -1072,13 +1081,15 @@ refused write also sets ``ERR_STATUS.REFUSED_WRITE``.
    * - write of MR5
      - bits 10 and 11 both set
    * - write of MRS_CMD with GO
-     - a mode-register write in progress, or init not done
+     - a mode-register write in progress, init not done, or INDEX 7
    * - write of MAP_MODE
      - value 3
    * - write of RT_RESERVE
      - value not below QUEUE_DEPTH
    * - write of WQ_HIGH or WQ_LOW
-     - value 0 or above QUEUE_DEPTH, or low not below high afterwards
+     - value 0 or above QUEUE_DEPTH, or low not below high afterwards; the
+       whole 32-bit value after the byte strobes is checked, as for
+       RT_RESERVE
    * - write of REF_POSTPONE, REF_PULLIN or RT_MAX_LINES
      - value outside the range of section 11.2
 

@@ -553,9 +553,9 @@ module pdc_csr
 
       // Data modes follow the MR5 image only once the DRAM holds it
       if (maint_status_i.mrs_done && maint_status_i.mrs_done_index == Mr5Index) begin
-        cfg_q.dm_en     <= cfg_q.mr[Mr5Index][Mr5DmBit];
-        cfg_q.wr_dbi_en <= cfg_q.mr[Mr5Index][Mr5WrDbiBit];
-        cfg_q.rd_dbi_en <= cfg_q.mr[Mr5Index][Mr5RdDbiBit];
+        cfg_q.dm_en     <= maint_status_i.mrs_done_value[Mr5DmBit];
+        cfg_q.wr_dbi_en <= maint_status_i.mrs_done_value[Mr5WrDbiBit];
+        cfg_q.rd_dbi_en <= maint_status_i.mrs_done_value[Mr5RdDbiBit];
       end
     end
   end

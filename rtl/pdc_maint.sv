@@ -147,6 +147,7 @@ module pdc_maint
   logic                       mrs_done_d;
   logic      [MrIdxWidth-1:0] mrs_done_index_q;
   logic      [MrIdxWidth-1:0] mrs_done_index_d;
+  logic      [   MrWidth-1:0] mrs_value_q;
 
   logic                       accepted;
   logic                       wait_done;
@@ -263,7 +264,7 @@ module pdc_maint
             state_d = StMrsWait;
           end else begin
             rank_d = rank_q + 1'b1;
-            cmd_d  = make_cmd(CMD_MRS, rank_q + 1'b1, mr_index_q, cfg_i.mr[mr_index_q]);
+            cmd_d  = make_cmd(CMD_MRS, rank_q + 1'b1, mr_index_q, MrWidth'(cmd_q.addr));
           end
         end
       end
@@ -489,6 +490,7 @@ module pdc_maint
       sr_active_q      <= 1'b0;
       mrs_done_q       <= 1'b0;
       mrs_done_index_q <= '0;
+      mrs_value_q      <= '0;
     end else begin
       state_q          <= state_d;
       cmd_q            <= cmd_d;
@@ -510,6 +512,9 @@ module pdc_maint
       sr_active_q      <= sr_active_d;
       mrs_done_q       <= mrs_done_d;
       mrs_done_index_q <= mrs_done_index_d;
+      if (accepted && cmd_q.op == CMD_MRS) begin
+        mrs_value_q <= MrWidth'(cmd_q.addr);
+      end
     end
   end
 
@@ -547,7 +552,8 @@ module pdc_maint
           sr_active: sr_active_q,
           mrs_busy: mrs_pending_q,
           mrs_done: mrs_done_q,
-          mrs_done_index: mrs_done_index_q
+          mrs_done_index: mrs_done_index_q,
+          mrs_done_value: mrs_value_q
       };
 
   assign dfi_ctrl_o = '{dram_reset_n: reset_n_q, cke: cke_q, init_start: init_start_q};

@@ -299,6 +299,7 @@ package pdc_pkg;
     logic       mrs_busy;
     logic       mrs_done;
     logic [2:0] mrs_done_index;
+    logic [MrWidth-1:0] mrs_done_value;
   } maint_status_t;
 
   // Scheduler to register block

@@ -23,11 +23,16 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r Makefile rtl dv sw syn "$copy"/
+  # Follow the drawn text when edits above it have moved the line
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
   if [[ $current != "$old" ]]; then
-    echo "mutant $id: line $file:$line no longer holds the drawn text"
-    broken=$((broken + 1))
-    continue
+    matches=$(sed 's/^[[:space:]]*//' "$copy/$file" | grep -n -x -F -- "$old" | cut -d: -f1)
+    if [[ $(wc -w <<<"$matches") -ne 1 ]]; then
+      echo "mutant $id: the drawn line is gone from $file"
+      broken=$((broken + 1))
+      continue
+    fi
+    line=$matches
   fi
   OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' "$copy/$file"
 

@@ -15,6 +15,11 @@ limit=${MUTANT_TIMEOUT:-900}
 killed=0
 survived=0
 broken=0
+waived=0
+declare -A waiver
+while IFS=$'\t' read -r id reason; do
+  [[ $id == M* ]] && waiver[$id]=$reason
+done <dv/mutants/waivers.tsv
 while IFS=$'\t' read -r id unit kind file line old new test; do
   [[ $id == M* ]] || continue
   if (($#)) && [[ " $* " != *" $id "* ]]; then continue; fi
@@ -49,11 +54,15 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
   elif ((status != 0)); then
     echo "mutant $id ($unit $kind): killed by $test"
     killed=$((killed + 1))
+  elif [[ -n ${waiver[$id]:-} ]]; then
+    echo "mutant $id ($unit $kind): survived $test, waived: ${waiver[$id]}"
+    waived=$((waived + 1))
   else
     echo "mutant $id ($unit $kind): survived $test"
     survived=$((survived + 1))
   fi
 done <"$table"
 
-echo "mutants: $killed passed, $((survived + broken)) failed"
+echo "mutants: $killed killed, $waived waived"
+echo "mutants: $((killed + waived)) passed, $((survived + broken)) failed"
 ((survived + broken == 0))

@@ -8,10 +8,10 @@ JOBS            ?= $(shell nproc)
 
 # Shipped builds: name and parameter overrides
 BUILDS          := default dq32_x8_r2 dq16_r2_p1 dq16_x8_d24
-PARAMS_default     :=
-PARAMS_dq32_x8_r2  := -GDQ_WIDTH=32 -GDEVICE_WIDTH=8 -GRANKS=2 -GQUEUE_DEPTH=16 -GPORTS=2
-PARAMS_dq16_r2_p1  := -GDQ_WIDTH=16 -GDEVICE_WIDTH=16 -GRANKS=2 -GQUEUE_DEPTH=8 -GPORTS=1
-PARAMS_dq16_x8_d24 := -GDQ_WIDTH=16 -GDEVICE_WIDTH=8 -GRANKS=1 -GQUEUE_DEPTH=24 -GPORTS=3
+PARAMS_default     := -f rtl/builds/default.f
+PARAMS_dq32_x8_r2  := -f rtl/builds/dq32_x8_r2.f
+PARAMS_dq16_r2_p1  := -f rtl/builds/dq16_r2_p1.f
+PARAMS_dq16_x8_d24 := -f rtl/builds/dq16_x8_d24.f
 
 VERILATOR       ?= verilator
 SLANG           ?= slang

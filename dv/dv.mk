@@ -1,0 +1,55 @@
+# =============================================================================
+# dv.mk : top-level testbench builds and test runs
+# =============================================================================
+
+TB_DIR        := dv/tb
+TB_TEST_LIST  ?= dv/tests/top_tests.txt
+TB_KNOWN_LIST := dv/tests/known_failing.txt
+TB_JOBS       ?= $(if $(CI),$(JOBS),2)
+TB_TIMEOUT    ?= 900
+
+TB_SOURCES := $(TB_DIR)/pdc_dram_cfg_pkg.sv \
+              $(TB_DIR)/pdc_ddr4_pkg.sv \
+              $(TB_DIR)/pdc_dfi_checker.sv \
+              $(TB_DIR)/pdc_phy_model.sv \
+              $(TB_DIR)/pdc_tb_pkg.sv \
+              $(TB_DIR)/pdc_tb_sys_if.sv \
+              $(TB_DIR)/pdc_tb_apb_if.sv \
+              $(TB_DIR)/pdc_tb_axi_if.sv \
+              $(TB_DIR)/pdc_tb_env.sv \
+              $(TB_DIR)/pdc_tb_tests.sv \
+              $(TB_DIR)/pdc_tb_tests_sys.sv \
+              $(TB_DIR)/tb_top.sv
+TB_C_SOURCES := $(TB_DIR)/pdc_sw.c
+TB_RTL_DEPS  := $(wildcard rtl/*.sv rtl/*.svh rtl/lib/*.sv) rtl/pdc.f sw/pdc_regs.h
+
+# Random initial state, assertions on, no -march=native
+TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) \
+             --x-initial unique --x-assign unique \
+             +define+PDC_ASSERT_ON \
+             -Wno-fatal -Wno-lint -Wno-style \
+             --top-module tb_top --timescale 1ns/1ps \
+             -CFLAGS "-O1 -I$(PDC_ROOT)/sw"
+
+# -----------------------------------------------------------------------------
+# One binary per build
+# -----------------------------------------------------------------------------
+
+tb-build-%: $(BUILD_DIR)/tb_%/Vtb_top ;
+
+$(BUILD_DIR)/tb_%/Vtb_top: $(TB_SOURCES) $(TB_C_SOURCES) $(TB_RTL_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TB_VFLAGS) -Mdir $(@D) $(PARAMS_$*) \
+	  -f rtl/pdc.f $(TB_SOURCES) $(TB_C_SOURCES) > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Test list: build, test and seed per line
+# -----------------------------------------------------------------------------
+
+.PHONY: test-top
+TOP_TEST_TARGETS += test-top
+
+test-top:
+	@BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" TB_TIMEOUT=$(TB_TIMEOUT) \
+	  bash dv/tests/run_top.sh $(TB_TEST_LIST) $(TB_KNOWN_LIST)

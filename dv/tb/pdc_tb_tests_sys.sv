@@ -1,0 +1,1472 @@
+// =============================================================================
+// pdc_tb_tests_sys.sv : system targets, corner cases and maintenance tests
+// =============================================================================
+
+package pdc_tb_sys_tests_pkg;
+  import pdc_tb_pkg::*;
+  import pdc_tb_env_pkg::*;
+  import pdc_tb_tests_pkg::*;
+
+  // ===========================================================================
+  // Probe results, written by pdc_tb_sys_probe
+  // ===========================================================================
+
+  typedef struct {
+    int unsigned     port;
+    longint unsigned rvalid_cycle;
+    longint unsigned rddata_cycle;
+  } last_beat_t;
+
+  last_beat_t      last_beats              [$];
+  longint unsigned last_rddata_valid_cycle;
+  longint unsigned phy_busy_clocks;
+  longint unsigned phy_memory_clocks;
+  int unsigned     r_handshakes            [MaxPorts];
+  int unsigned     b_handshakes            [MaxPorts];
+  int unsigned     a_handshakes            [MaxPorts];
+  longint unsigned first_ready_cycle;
+
+  // Write DBI encoding seen on the DFI while check_write_dbi is set
+  bit              check_write_dbi;
+  int unsigned     write_data_delay;
+  int unsigned     dbi_bytes;
+  int unsigned     dbi_errors;
+
+  // ===========================================================================
+  // Shared steps
+  // ===========================================================================
+
+  class pdc_tb_sys_test extends pdc_tb_test;
+    pdc_tb_traffic   traffic;
+    bit              traffic_on;
+    int unsigned     write_pct     = 50;
+    longint unsigned init_early;
+    longint unsigned init_late;
+    int unsigned     refresh_period;
+
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Bring-up
+    // -------------------------------------------------------------------------
+
+    // INIT_DONE is set somewhere in init_early..init_late
+    task start_up(bit refresh = 1, bit zqcs = 1);
+      bit [31:0]       status;
+      longint unsigned started;
+
+      env.reset();
+      env.program_registers(1);
+      refresh_period = env.programmed["T_REFI"];
+      env.start_init(refresh, zqcs);
+      started    = cycle;
+      init_early = cycle;
+      forever begin
+        env.reg_read("STATUS", status);
+        if (status & pdc_sw_status_init_done()) break;
+        init_early = cycle;
+        if (cycle - started > env.init_limit) begin
+          env.fail($sformatf("STATUS.INIT_DONE not set %0d clocks after CTRL.START",
+                             env.init_limit));
+          return;
+        end
+      end
+      init_late     = cycle;
+      env.init_done = 1;
+      dfi_log.delete();
+      dfi_log_enable = 1;
+    endtask
+
+    task wait_clocks(longint unsigned clocks);
+      repeat (clocks) @(negedge env.sys.clk);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Addresses
+    // -------------------------------------------------------------------------
+
+    function int unsigned bank_groups();
+      return (build.device_width == 8) ? 4 : 2;
+    endfunction
+
+    // Column counts lines within the row, above the burst index
+    function longint unsigned compose(int unsigned rank, int unsigned bank_group,
+                                      int unsigned bank, int unsigned row, int unsigned column);
+      int unsigned     burst_bits = $clog2(LineBytes / build.dq_width);
+      int unsigned     column_bits = 7 - burst_bits;
+      int unsigned     group_bits = (build.device_width == 8) ? 2 : 1;
+      int unsigned     position = 6;
+      longint unsigned addr = 0;
+      longint unsigned column_field = column & ((1 << column_bits) - 1);
+
+      if (map_mode == MapRowBankColumn) begin
+        addr |= column_field << position;
+        position += column_bits;
+        addr |= longint'(bank & 3) << position;
+        position += 2;
+        addr |= longint'(bank_group & ((1 << group_bits) - 1)) << position;
+        position += group_bits;
+      end else begin
+        addr |= longint'(bank_group & ((1 << group_bits) - 1)) << position;
+        position += group_bits;
+        addr |= longint'(bank & 3) << position;
+        position += 2;
+        addr |= column_field << position;
+        position += column_bits;
+      end
+      addr |= longint'(row & 16'hFFFF) << position;
+      position += 16;
+      if (build.ranks > 1) addr |= longint'(rank & 1) << position;
+      return addr;
+    endfunction
+
+    function int unsigned port_of(int unsigned index);
+      return index % build.ports;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Traffic
+    // -------------------------------------------------------------------------
+
+    virtual function pdc_tb_txn next_txn(int unsigned port);
+      return traffic.make($urandom_range(99) < write_pct);
+    endfunction
+
+    task start_traffic(int unsigned port_mask, int unsigned window);
+      traffic_on = 1;
+      for (int p = 0; p < build.ports; p++) begin
+        if (port_mask[p]) begin
+          automatic int unsigned port = p;
+          fork
+            feed(port, window);
+          join_none
+        end
+      end
+    endtask
+
+    task feed(int unsigned port, int unsigned window);
+      while (traffic_on) begin
+        if (!env.reset_active && env.axi[port].pending() < window)
+          env.axi[port].send(next_txn(port));
+        @(negedge env.sys.clk);
+      end
+    endtask
+
+    task stop_traffic();
+      traffic_on = 0;
+      @(negedge env.sys.clk);
+      env.drain();
+    endtask
+
+    function pdc_tb_txn partial_line(int unsigned port, longint unsigned addr, int unsigned id = 0);
+      pdc_tb_txn txn = line_txn(1, port, addr, id);
+      fill_data(txn, 1);
+      return txn;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Registers
+    // -------------------------------------------------------------------------
+
+    task mode_register_write(int unsigned index, int unsigned value);
+      bit              [31:0] data;
+      longint unsigned        started = cycle;
+
+      env.reg_write($sformatf("MR%0d", index), value);
+      env.reg_write("MRS_CMD", pdc_sw_mrs_go() | index);
+      forever begin
+        env.reg_read("MRS_CMD", data);
+        if (!(data & pdc_sw_mrs_go())) break;
+        if (cycle - started > 20000) begin
+          tb_error($sformatf("MRS_CMD.GO of MR%0d still set after 20000 clocks", index));
+          return;
+        end
+      end
+    endtask
+
+    task expect_mode(bit [31:0] expected);
+      bit [31:0] data;
+      env.reg_read("MODE", data);
+      if (data !== expected)
+        tb_error($sformatf("MODE reads 0x%08h, expected 0x%08h", data, expected));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // DFI log
+    // -------------------------------------------------------------------------
+
+    function longint unsigned mclk(dfi_record_t record);
+      return 2 * record.cycle + record.phase;
+    endfunction
+
+    function int unsigned count_commands(dfi_cmd_e cmd, longint unsigned from = 0,
+                                         longint unsigned last = '1);
+      int unsigned count = 0;
+      foreach (dfi_log[i]) begin
+        if (dfi_log[i].cmd == cmd && dfi_log[i].cycle >= from && dfi_log[i].cycle <= last) count++;
+      end
+      return count;
+    endfunction
+
+    // Refreshes owed at clock now, from an INIT_DONE clock of start
+    function longint refreshes_owed(longint unsigned now, longint unsigned start);
+      if (now < start) return 0;
+      return longint'((2 * (now - start)) / refresh_period);
+    endfunction
+
+    // Largest debt and largest lead of one rank up to clock last. Each bound
+    // takes the INIT_DONE estimate that favours the design.
+    function void refresh_extremes(int unsigned rank, longint unsigned last, output longint debt,
+                                   output longint ahead, output int unsigned refreshes);
+      longint unsigned times[$];
+
+      foreach (dfi_log[i]) begin
+        if (dfi_log[i].cmd == DfiRef && dfi_log[i].rank == rank && dfi_log[i].cycle <= last)
+          times.push_back(dfi_log[i].cycle);
+      end
+      refreshes = times.size();
+      debt      = refreshes_owed(last, init_late) - longint'(times.size());
+      ahead     = -debt;
+      foreach (times[i]) begin
+        longint owed_then = refreshes_owed(times[i], init_late) - i;
+        longint lead_then = (i + 1) - refreshes_owed(times[i], init_early);
+        if (owed_then > debt) debt = owed_then;
+        if (lead_then > ahead) ahead = lead_then;
+      end
+    endfunction
+
+    function string percent(longint unsigned part, longint unsigned whole);
+      if (whole == 0) return "0.0";
+      return $sformatf("%0.1f", 100.0 * real'(part) / real'(whole));
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Target 1: AR to ACTIVATE on an idle bank, last beat to RVALID
+  // ===========================================================================
+
+  class test_target1 extends pdc_tb_sys_test;
+    longint unsigned act_max;
+    longint unsigned act_min;
+    int unsigned     act_count;
+    longint unsigned beat_max;
+    longint unsigned beat_min;
+    int unsigned     beat_count;
+
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    // One read alone on the channel, so the next ACT and the last DFI beat
+    // before RLAST belong to it
+    task idle_read(int unsigned port, int unsigned rank, int unsigned bank_group,
+                   int unsigned bank, int unsigned row, int unsigned column);
+      pdc_tb_txn       txn = line_txn(0, port, compose(rank, bank_group, bank, row, column));
+      int unsigned     first = dfi_log.size();
+      bit              found = 0;
+      longint unsigned latency;
+
+      last_beats.delete();
+      env.issue_wait(txn);
+      wait_clocks(2);
+
+      for (int i = first; i < dfi_log.size(); i++) begin
+        dfi_record_t record = dfi_log[i];
+        if (record.cmd != DfiAct) continue;
+        if (record.rank != rank || record.bank_group != bank_group || record.bank != bank ||
+            record.address != row)
+          tb_error($sformatf(
+                   "ACT to rank %0d bg %0d bank %0d row 0x%04h, expected %0d %0d %0d 0x%04h",
+                   record.rank,
+                   record.bank_group,
+                   record.bank,
+                   record.address,
+                   rank,
+                   bank_group,
+                   bank,
+                   row
+                   ));
+        latency = record.cycle - txn.addr_cycle;
+        found   = 1;
+        break;
+      end
+      if (!found) begin
+        tb_error($sformatf("no ACT for the read of an idle bank (%s)", txn.describe()));
+      end else begin
+        if (latency > 3)
+          tb_error($sformatf(
+                   "AR at %0d reached ACT after %0d clocks, limit 3 (%s)",
+                   txn.addr_cycle,
+                   latency,
+                   txn.describe()
+                   ));
+        if (latency > act_max) act_max = latency;
+        if (latency < act_min) act_min = latency;
+        act_count++;
+      end
+
+      if (last_beats.size() != 1) begin
+        tb_error($sformatf("%0d RLAST beats seen for one read", last_beats.size()));
+      end else begin
+        latency = last_beats[0].rvalid_cycle - last_beats[0].rddata_cycle;
+        if (latency > beat_max) beat_max = latency;
+        if (latency < beat_min) beat_min = latency;
+        beat_count++;
+      end
+    endtask
+
+    // Every bank of every rank once, then a mode-register write closes them
+    task bank_round(int unsigned round);
+      int unsigned index = 0;
+      for (int r = 0; r < build.ranks; r++) begin
+        for (int g = 0; g < bank_groups(); g++) begin
+          for (int b = 0; b < 4; b++) begin
+            idle_read(port_of(index), r, g, b, 16 * round + 4 * g + b + 1, 3 * round + index);
+            index++;
+          end
+        end
+      end
+      mode_register_write(6, pdc_sw_reg_reset(pdc_sw_reg_find("MR6"), 0));
+    endtask
+
+    task write_lines(int unsigned rounds);
+      for (int round = 0; round < rounds; round++) begin
+        int unsigned index = 0;
+        for (int r = 0; r < build.ranks; r++) begin
+          for (int g = 0; g < bank_groups(); g++) begin
+            for (int b = 0; b < 4; b++) begin
+              longint unsigned addr = compose(r, g, b, 16 * round + 4 * g + b + 1, 3 * round + index);
+              env.axi[port_of(index)].send(line_txn(1, port_of(index), addr));
+              index++;
+            end
+          end
+        end
+      end
+      env.drain();
+    endtask
+
+    virtual task run();
+      int unsigned     rounds = 3;
+      longint unsigned beat_max_off;
+      longint unsigned beat_max_on;
+
+      // Refresh stays off so that no maintenance window meets a measured read
+      start_up(0, 0);
+      act_min = '1;
+      foreach (env.axi[p]) env.axi[p].r_stall = 0;
+
+      write_lines(2 * rounds);
+      mode_register_write(6, pdc_sw_reg_reset(pdc_sw_reg_find("MR6"), 0));
+
+      // Read DBI off
+      beat_min = '1;
+      for (int round = 0; round < rounds; round++) bank_round(round);
+      beat_max_off = beat_max;
+      $display("target1: last_beat_to_rvalid max %0d clocks (limit 1), min %0d, %0d reads, read DBI off",
+               beat_max, beat_min, beat_count);
+      if (beat_max > 1) tb_error($sformatf("last read beat to RVALID %0d clocks, limit 1", beat_max));
+
+      // Read DBI on
+      mode_register_write(5, pdc_sw_mr5_dm() | pdc_sw_mr5_rd_dbi());
+      expect_mode(32'h5);
+      beat_max   = 0;
+      beat_min   = '1;
+      beat_count = 0;
+      for (int round = rounds; round < 2 * rounds; round++) bank_round(round);
+      beat_max_on = beat_max;
+      $display("target1: last_beat_to_rvalid max %0d clocks (limit 2), min %0d, %0d reads, read DBI on",
+               beat_max, beat_min, beat_count);
+      if (beat_max > 2)
+        tb_error($sformatf("last read beat to RVALID %0d clocks with read DBI, limit 2", beat_max));
+
+      $display("target1: ar_to_act max %0d clocks (limit 3), min %0d, %0d reads", act_max, act_min,
+               act_count);
+      env.drain();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Target 3: sequential read stream, data bus busy
+  // ===========================================================================
+
+  class test_target3 extends pdc_tb_sys_test;
+    longint unsigned next_line;
+    longint unsigned base;
+    int unsigned     stream_port;
+
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    virtual function pdc_tb_txn next_txn(int unsigned port);
+      pdc_tb_txn txn = line_txn(0, port, base + next_line * LineBytes, int'(next_line % 4));
+      next_line++;
+      return txn;
+    endfunction
+
+    // Measures from the first refresh under the stream, so the window holds
+    // refreshes at their steady rate and not the lead pulled in at init
+    task stream(int unsigned mode, output real busy, output int unsigned refreshes);
+      longint unsigned limit;
+      longint unsigned window;
+      longint unsigned busy_start;
+      longint unsigned clocks_start;
+      longint unsigned start;
+      int unsigned     refresh_start;
+
+      env.overrides["MAP_MODE"] = mode;
+      start_up(1, 1);
+      stream_port                    = (build.ports > 1) ? 1 : 0;
+      env.axi[stream_port].max_reads = build.buffer_lines;
+      env.axi[stream_port].r_stall   = 0;
+      env.axi[stream_port].ar_gap    = 0;
+      next_line                      = 0;
+      base                           = 64'h100_0000;
+      start_traffic(1 << stream_port, build.buffer_lines + 4);
+
+      wait_clocks(200);
+      refresh_start = dfi_counts[DfiRef];
+      limit         = cycle + 20 * refresh_period / 2;
+      while (dfi_counts[DfiRef] == refresh_start && cycle < limit) @(negedge env.sys.clk);
+      if (dfi_counts[DfiRef] == refresh_start)
+        tb_error($sformatf("no refresh in %0d clocks of streaming", 20 * refresh_period / 2));
+
+      window        = 3 * refresh_period / 2 + 64;
+      busy_start    = phy_busy_clocks;
+      clocks_start  = phy_memory_clocks;
+      refresh_start = dfi_counts[DfiRef];
+      start         = cycle;
+      wait_clocks(window);
+      busy      = 100.0 * real'(phy_busy_clocks - busy_start) / real'(phy_memory_clocks - clocks_start);
+      refreshes = dfi_counts[DfiRef] - refresh_start;
+      tb_info($sformatf("map %0d: window %0d clocks from %0d, %0d refreshes, %0d lines issued",
+                        mode, window, start, refreshes, next_line));
+      stop_traffic();
+    endtask
+
+    virtual task run();
+      real         busy_map1;
+      real         busy_map0;
+      int unsigned refreshes_map1;
+      int unsigned refreshes_map0;
+
+      stream(MapRowColumnBank, busy_map1, refreshes_map1);
+      stream(MapRowBankColumn, busy_map0, refreshes_map0);
+      $display("target3: map1 %0.1f%% (limit 90%%), map0 %0.1f%%", busy_map1, busy_map0);
+      $display("target3: refreshes in window map1 %0d, map0 %0d", refreshes_map1, refreshes_map0);
+      if (busy_map1 < 90.0)
+        tb_error($sformatf("data bus busy %0.1f%% under map mode 1, limit 90%%", busy_map1));
+      if (refreshes_map1 < 2 || refreshes_map0 < 2)
+        tb_error("fewer than two refreshes in a measurement window");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Target 2: real-time read bound under saturating traffic
+  // ===========================================================================
+
+  class test_target2 extends pdc_tb_sys_test;
+    localparam int unsigned Bound = 577;
+
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    // Port 0 reads single lines, half of them on the other ports' hot lines
+    virtual function pdc_tb_txn next_txn(int unsigned port);
+      longint unsigned addr;
+      if (port != 0) return traffic.make($urandom_range(99) < write_pct);
+      if ($urandom_range(1)) addr = traffic.hot_lines[$urandom_range(0, traffic.hot_lines.size()-1)];
+      else addr = ({$urandom, $urandom} % traffic.window) & ~longint'(LineBytes - 1);
+      return line_txn(0, 0, addr, $urandom_range(0, 3));
+    endfunction
+
+    virtual task run();
+      bit              [31:0] lat_max;
+      bit              [31:0] count;
+      longint unsigned        started;
+      longint unsigned        limit;
+      int unsigned            refresh_start;
+      int unsigned            refreshes;
+
+      // The README bound takes the PHY's first beat 10 memory clocks after the
+      // read enable. read_delay 3 puts it there: DRAM data at RL = 15 plus
+      // 2 + 6 memory clocks of the model, against trddata_en = 13.
+      pdc_dram_cfg_pkg::cfg.read_delay       = 3;
+      pdc_dram_cfg_pkg::cfg.read_gap_percent = 0;
+      start_up(1, 1);
+
+      traffic               = new_traffic();
+      traffic.hot_pct       = 50;
+      traffic.wrap_pct      = 0;
+      write_pct             = 50;
+      set_backpressure(0, 0);
+      env.axi[0].max_reads  = 4;
+      env.axi[0].max_writes = 0;
+      env.reg_write("STATS_CLEAR", 1);
+      env.scoreboard.clear_stats(0);
+
+      refresh_start = dfi_counts[DfiRef];
+      started       = cycle;
+      start_traffic(4'b1111, 16);
+      limit = cycle + 24 * refresh_period / 2;
+      while (cycle < limit && !(dfi_counts[DfiRef] - refresh_start >= 4 &&
+                                cycle - started >= 3 * refresh_period / 2))
+        @(negedge env.sys.clk);
+      refreshes = dfi_counts[DfiRef] - refresh_start;
+      stop_traffic();
+
+      env.reg_read("PORT0_RD_LAT_MAX", lat_max);
+      env.reg_read("PORT0_RD_COUNT", count);
+      $display("target2: rt_read_latency max %0d clocks (limit %0d), PORT_RD_LAT_MAX %0d, %0d reads, %0d refreshes, %0d clocks",
+               env.scoreboard.stats[0].latency_max, Bound, lat_max,
+               env.scoreboard.stats[0].count, refreshes, cycle - started);
+      if (env.scoreboard.stats[0].latency_max > Bound || lat_max > Bound)
+        tb_error($sformatf("real-time read latency above the bound of %0d clocks", Bound));
+      if (lat_max != env.scoreboard.stats[0].latency_max || count != env.scoreboard.stats[0].count)
+        tb_error($sformatf(
+                 "port 0 statistics max %0d count %0d, measured %0d %0d",
+                 lat_max,
+                 count,
+                 env.scoreboard.stats[0].latency_max,
+                 env.scoreboard.stats[0].count
+                 ));
+      if (refreshes < 4) tb_error($sformatf("only %0d refreshes under traffic", refreshes));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Corner cases
+  // ===========================================================================
+
+  // Partial writes with DM off (read-modify-write) racing reads of the line
+  class test_partial_race extends pdc_tb_sys_test;
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      longint unsigned lines      [$];
+      int unsigned     partials = 0;
+      int unsigned     reads = 0;
+      int unsigned     reads_before;
+
+      start_up(1, 1);
+      mode_register_write(5, pdc_sw_mr5_wr_dbi());
+      expect_mode(32'h2);
+      write_data_delay = env.programmed["DFI_WRDATA"];
+      dbi_bytes        = 0;
+      dbi_errors       = 0;
+      check_write_dbi  = 1;
+      for (int i = 0; i < 6; i++) lines.push_back(compose(0, i % 2, 1, 5, i));
+      reads_before = dfi_counts[DfiRd];
+
+      for (int i = 0; i < 300; i++) begin
+        longint unsigned addr = lines[$urandom_range(0, lines.size()-1)];
+        int unsigned     writer = port_of(1);
+        int unsigned     reader = port_of(2);
+        int unsigned     other = port_of(3);
+
+        while (env.pending() > 24) @(negedge env.sys.clk);
+        env.axi[writer].send(partial_line(writer, addr, $urandom_range(0, 3)));
+        partials++;
+        if ($urandom_range(3) == 0) wait_clocks($urandom_range(1, 12));
+        env.axi[reader].send(line_txn(0, reader, addr, $urandom_range(0, 3)));
+        reads++;
+        if ($urandom_range(4) == 0) env.axi[other].send(line_txn(1, other, addr, 1));
+        if ($urandom_range(4) == 0) wait_clocks($urandom_range(1, 40));
+      end
+      env.drain();
+      foreach (lines[i]) env.issue_wait(line_txn(0, 0, lines[i]));
+      reads += lines.size();
+
+      check_write_dbi = 0;
+      $display("partial_race: %0d partial lines, %0d line reads, %0d DFI READs, write DBI %0d of %0d bytes wrong",
+               partials, reads, dfi_counts[DfiRd] - reads_before, dbi_errors, dbi_bytes);
+      if (dbi_bytes == 0) tb_error("no write data seen with write DBI on");
+      if (dfi_counts[DfiRd] - reads_before < (partials + reads) * (LineBytes / build.dq_width))
+        tb_error("fewer DFI READs than line reads plus merge reads of partial bursts");
+      env.drain();
+    endtask
+  endclass
+
+  // Refresh falls due while writes drain and the real-time row is open
+  class test_refresh_drain extends pdc_tb_sys_test;
+    longint unsigned rt_addr;
+
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    virtual function pdc_tb_txn next_txn(int unsigned port);
+      pdc_tb_txn txn;
+      if (port == 0) return line_txn(0, 0, rt_addr + LineBytes * $urandom_range(0, 7), 0);
+      txn = line_txn(1, port, compose(0, $urandom_range(0, bank_groups() - 1), $urandom_range(1, 3),
+                                      $urandom_range(0, 3), $urandom_range(0, 127)));
+      if ($urandom_range(3) == 0) fill_data(txn, 1);
+      return txn;
+    endfunction
+
+    virtual task run();
+      bit          open_bank[int unsigned];
+      dfi_cmd_e    last_cas = DfiRef;
+      int unsigned rt_bank;
+      int unsigned hits = 0;
+      int unsigned refreshes = 0;
+
+      env.overrides["T_REFI"]       = 1200;
+      env.overrides["REF_POSTPONE"] = 1;
+      env.overrides["REF_PULLIN"]   = 0;
+      start_up(1, 1);
+      env.reg_write("WQ_HIGH", build.queue_depth / 2);
+      env.reg_write("WQ_LOW", 2);
+
+      // The real-time port reads one row of bank 0 in bank group 0
+      rt_addr = compose(0, 0, 0, 9, 0);
+      rt_bank = 0;
+      set_backpressure(0, 0);
+      env.axi[0].max_reads = 4;
+      start_traffic((1 << build.ports) - 1, 12);
+      wait_clocks(20 * refresh_period / 2);
+      stop_traffic();
+
+      // Refreshes whose PREA found the real-time bank open after a WRITE
+      foreach (dfi_log[i]) begin
+        dfi_record_t record = dfi_log[i];
+        int unsigned bank = record.rank * 16 + record.bank_group * 4 + record.bank;
+        case (record.cmd)
+          DfiAct: open_bank[bank] = 1;
+          DfiPre: open_bank[bank] = 0;
+          DfiWr, DfiRd: last_cas = record.cmd;
+          DfiPrea: begin
+            if (i + 1 < dfi_log.size() && dfi_log[i+1].cmd == DfiRef && last_cas == DfiWr &&
+                open_bank.exists(rt_bank) && open_bank[rt_bank])
+              hits++;
+            open_bank.delete();
+          end
+          DfiRef: refreshes++;
+          default: ;
+        endcase
+      end
+      $display("refresh_drain: %0d of %0d refreshes met an open real-time row during writes, rt max latency %0d clocks",
+               hits, refreshes, env.scoreboard.stats[0].latency_max);
+      if (hits == 0) tb_error("no refresh fell due during a write drain with the real-time row open");
+    endtask
+  endclass
+
+  // All traffic in bank group 0
+  class test_one_bank_group extends pdc_tb_sys_test;
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    virtual function pdc_tb_txn next_txn(int unsigned port);
+      longint unsigned addr = compose(0, 0, $urandom_range(0, 3), $urandom_range(0, 7),
+                                      $urandom_range(0, 127));
+      bit              write = $urandom_range(99) < write_pct;
+      pdc_tb_txn       txn = line_txn(write, port, addr, $urandom_range(0, 3));
+
+      // Narrow beats inside the line now and then
+      if ($urandom_range(3) == 0) begin
+        txn.size = $urandom_range(0, $clog2(build.bus_bytes) - 1);
+        txn.len  = $urandom_range(0, LineBytes / (1 << txn.size) - 1);
+        if (write) fill_data(txn, $urandom_range(1));
+      end else if (write && $urandom_range(3) == 0) begin
+        fill_data(txn, 1);
+      end
+      return txn;
+    endfunction
+
+    virtual task run();
+      int unsigned other = 0;
+
+      start_up(1, 1);
+      set_backpressure(5, 5);
+      start_traffic((1 << build.ports) - 1, 10);
+      wait_clocks(12000);
+      stop_traffic();
+
+      foreach (dfi_log[i]) begin
+        if (dfi_log[i].cmd inside {DfiAct, DfiRd, DfiWr, DfiPre} && dfi_log[i].bank_group != 0)
+          other++;
+      end
+      $display("one_bank_group: %0d ACT, %0d READ, %0d WRITE, %0d outside bank group 0",
+               count_commands(DfiAct), count_commands(DfiRd), count_commands(DfiWr), other);
+      if (other != 0) tb_error($sformatf("%0d bank commands outside bank group 0", other));
+    endtask
+  endclass
+
+  // Read DBI switched on and off between bursts while traffic runs
+  class test_rd_dbi_switch extends pdc_tb_sys_test;
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      bit [31:0] image_on = pdc_sw_mr5_dm() | pdc_sw_mr5_rd_dbi();
+      bit [31:0] image_off = pdc_sw_mr5_dm();
+
+      start_up(1, 1);
+      traffic           = new_traffic();
+      traffic.wrap_pct  = 0;
+      traffic.long_pct  = 5;
+      traffic.hot_pct   = 40;
+      write_pct         = 40;
+      set_backpressure(5, 5);
+      start_traffic((1 << build.ports) - 1, 10);
+
+      for (int i = 0; i < 4; i++) begin
+        wait_clocks($urandom_range(500, 1500));
+        mode_register_write(5, (i % 2 == 0) ? image_on : image_off);
+        expect_mode((i % 2 == 0) ? 32'h5 : 32'h1);
+        tb_info($sformatf("read DBI %s", (i % 2 == 0) ? "on" : "off"));
+      end
+      wait_clocks(800);
+      stop_traffic();
+      $display("rd_dbi_switch: 4 switches, %0d READs, %0d bursts checked",
+               count_commands(DfiRd), env.scoreboard.checked_bursts);
+    endtask
+  endclass
+
+  // Reset with read data in flight, then APB and AXI in the first clock after
+  class test_reset_inflight extends pdc_tb_sys_test;
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    task watch_ready(int unsigned port);
+      first_ready_cycle = '1;
+      fork
+        begin
+          while (first_ready_cycle == '1) begin
+            @(negedge env.sys.clk);
+            #2ps;
+            if (env.axi[port].vif.arready || env.axi[port].vif.awready ||
+                env.axi[port].vif.wready)
+              first_ready_cycle = cycle;
+          end
+        end
+      join_none
+    endtask
+
+    virtual task run();
+      start_up(1, 1);
+      for (int round = 0; round < 3; round++) begin
+        int unsigned     port = port_of(round);
+        int unsigned     reads_logged;
+        pdc_tb_txn       held_read;
+        pdc_tb_txn       held_write;
+        bit       [31:0] id;
+        bit       [31:0] err;
+        bit              slverr;
+        longint unsigned not_done;
+        longint unsigned started;
+        bit       [31:0] status;
+        longint unsigned zqcl_cycle = 0;
+
+        for (int i = 0; i < 8; i++) env.axi[port_of(i)].send(line_txn(1, port_of(i), 64'h40 * i));
+        env.drain();
+
+        // Reads, then reset between a READ command and its data
+        reads_logged = dfi_counts[DfiRd];
+        for (int i = 0; i < 8; i++) env.axi[port_of(i)].send(line_txn(0, port_of(i), 64'h40 * i));
+        while (dfi_counts[DfiRd] == reads_logged) @(negedge env.sys.clk);
+        wait_clocks($urandom_range(0, 12));
+        tb_info($sformatf("reset with %0d transactions pending, last read data at %0d",
+                          env.pending(), last_rddata_valid_cycle));
+        if (env.pending() == 0) tb_error("no read in flight at the reset");
+        env.reset($urandom_range(1, 4));
+
+        // First clock after reset: AXI requests presented and held, APB read
+        held_read  = line_txn(0, port, 64'h1_0040, 2);
+        held_write = line_txn(1, port_of(round + 1), 64'h1_0080, 3);
+        env.axi[port].send(held_read);
+        env.axi[port_of(round + 1)].send(held_write);
+        watch_ready(port);
+        fork
+          begin
+            @(negedge env.sys.clk);
+            #2ps;
+            if (!env.axi[port].vif.arvalid) tb_error("AR not presented in the first clock after reset");
+          end
+        join_none
+        env.apb.read(pdc_sw_offset("ID"), id, slverr);
+        if (slverr || id !== 32'h5044_4331)
+          tb_error($sformatf("ID in the first clock after reset reads 0x%08h, PSLVERR %0d", id,
+                             slverr));
+
+        // Init, recording the last clock known to have INIT_DONE clear. Read
+        // data may be taken in the setup clock, so that is the one counted.
+        env.program_registers(1);
+        env.start_init();
+        started  = cycle;
+        not_done = cycle;
+        forever begin
+          env.reg_read("STATUS", status);
+          if (status & pdc_sw_status_init_done()) break;
+          not_done = cycle - 1;
+          if (cycle - started > env.init_limit) begin
+            env.fail("STATUS.INIT_DONE not set after reset");
+            return;
+          end
+        end
+        env.init_done = 1;
+        if (first_ready_cycle <= not_done)
+          tb_error($sformatf(
+                   "AXI ready at %0d while STATUS.INIT_DONE still read 0 at %0d", first_ready_cycle,
+                   not_done));
+        env.drain();
+        if (!held_read.response_done || !held_write.response_done)
+          tb_error("request held from the first clock after reset not completed");
+        env.reg_read("ERR_STATUS", err);
+        if (err & pdc_sw_err_unexpected_read())
+          tb_error("ERR_STATUS.UNEXPECTED_READ set after a reset with read data in flight");
+      end
+      $display("reset_inflight: 3 resets with reads in flight, requests held from the first clock");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Maintenance
+  // ===========================================================================
+
+  // Refresh cadence: idle pull-in, traffic, or saturation at the postpone limit
+  class test_refresh_cadence extends pdc_tb_sys_test;
+    string       mode;
+    int unsigned pullin;
+    int unsigned postpone;
+
+    function new(pdc_tb_env env, string mode);
+      super.new(env);
+      this.mode = mode;
+    endfunction
+
+    virtual task run();
+      longint      debt;
+      longint      ahead;
+      int unsigned refreshes;
+      int unsigned periods = 16;
+
+      pullin   = (mode == "idle") ? 3 : (mode == "postpone") ? 0 : 8;
+      postpone = 8;
+      env.overrides["T_REFI"]       = 1000;
+      env.overrides["REF_PULLIN"]   = pullin;
+      env.overrides["REF_POSTPONE"] = postpone;
+      start_up(1, 0);
+
+      if (mode == "traffic") begin
+        traffic          = new_traffic();
+        traffic.wrap_pct = 0;
+        set_backpressure(60, 0);
+        start_traffic((1 << build.ports) - 1, 4);
+      end else if (mode == "postpone") begin
+        traffic          = new_traffic();
+        traffic.wrap_pct = 0;
+        traffic.long_pct = 10;
+        set_backpressure(0, 0);
+        foreach (env.axi[p]) env.axi[p].max_reads = 16;
+        start_traffic((1 << build.ports) - 1, 24);
+      end
+      wait_clocks(periods * refresh_period / 2);
+      if (traffic_on) stop_traffic();
+
+      for (int r = 0; r < build.ranks; r++) begin
+        refresh_extremes(r, cycle, debt, ahead, refreshes);
+        $display("ref_%s: rank %0d %0d REF in %0d tREFI, most owed %0d (limit %0d), most ahead %0d (limit %0d)",
+                 mode, r, refreshes, refreshes_owed(cycle, init_early), debt, postpone, ahead,
+                 pullin);
+        if (debt > longint'(postpone)) tb_error($sformatf("rank %0d owed %0d refreshes", r, debt));
+        if (ahead > longint'(pullin))
+          tb_error($sformatf("rank %0d ran %0d refreshes ahead", r, ahead));
+        if (mode == "idle" && -(refreshes_owed(cycle, init_late) - longint'(refreshes)) <
+            longint'(pullin) - 1)
+          tb_error($sformatf("rank %0d idle but not pulled in to %0d ahead", r, pullin));
+        if (mode == "postpone" && debt < longint'(postpone) - 1)
+          tb_error($sformatf("rank %0d under saturation postponed only to %0d owed", r, debt));
+      end
+    endtask
+  endclass
+
+  // ZQCS after every ZQCS_INTERVAL refreshes of a rank
+  class test_zqcs extends pdc_tb_sys_test;
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      int unsigned interval = 3;
+      int unsigned refreshes[int unsigned];
+      int unsigned zqcs = 0;
+      dfi_cmd_e    previous [int unsigned];
+
+      env.overrides["T_REFI"]        = 1000;
+      env.overrides["ZQCS_INTERVAL"] = interval;
+      start_up(1, 1);
+      wait_clocks(12 * refresh_period / 2);
+
+      foreach (dfi_log[i]) begin
+        dfi_record_t record = dfi_log[i];
+        int unsigned r = record.rank;
+        if (!refreshes.exists(r)) refreshes[r] = 0;
+        if (record.cmd == DfiRef) refreshes[r]++;
+        if (record.cmd == DfiZqcs) begin
+          zqcs++;
+          if (!previous.exists(r) || previous[r] != DfiRef || refreshes[r] % interval != 0)
+            tb_error($sformatf("ZQCS at %0d on rank %0d after %0d refreshes, not right after REF %0d",
+                               record.cycle, r, refreshes[r], interval * (refreshes[r] / interval)));
+        end
+        previous[r] = record.cmd;
+      end
+      for (int r = 0; r < build.ranks; r++) begin
+        int unsigned expected = (refreshes.exists(r) ? refreshes[r] : 0) / interval;
+        int unsigned seen = 0;
+        foreach (dfi_log[i]) if (dfi_log[i].cmd == DfiZqcs && dfi_log[i].rank == r) seen++;
+        $display("zqcs: rank %0d %0d ZQCS after %0d refreshes (interval %0d)", r, seen,
+                 refreshes.exists(r) ? refreshes[r] : 0, interval);
+        if (seen + 1 < expected || seen > expected)
+          tb_error($sformatf("rank %0d %0d ZQCS, expected %0d", r, seen, expected));
+      end
+    endtask
+  endclass
+
+  // Self-refresh entry and exit with requests waiting in the port buffers
+  class test_self_refresh extends pdc_tb_sys_test;
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    task wait_status(bit [31:0] bit_mask, bit value, string name);
+      bit              [31:0] status;
+      longint unsigned        started = cycle;
+      forever begin
+        env.reg_read("STATUS", status);
+        if (((status & bit_mask) != 0) == value) return;
+        if (cycle - started > 15000) begin
+          tb_error($sformatf("STATUS.%s not %0d after 15000 clocks", name, value));
+          return;
+        end
+      end
+    endtask
+
+    virtual task run();
+      bit    [31:0] ctrl = pdc_sw_ctrl_start(1, 1);
+      int unsigned  answers_before;
+      int unsigned  answers_after;
+      int unsigned  accepted_before;
+      int unsigned  accepted_after;
+      longint       debt;
+      longint       ahead;
+      int unsigned  refreshes;
+
+      start_up(1, 1);
+      traffic          = new_traffic();
+      traffic.wrap_pct = 0;
+      traffic.long_pct = 0;
+      set_backpressure(10, 0);
+      start_traffic((1 << build.ports) - 1, 6);
+      wait_clocks(1500);
+
+      for (int round = 0; round < 2; round++) begin
+        int unsigned     first = dfi_log.size();
+        longint unsigned sre_cycle = 0;
+        longint unsigned srx_cycle = 0;
+        longint unsigned exit_seen;
+        dfi_record_t     kept       [$];
+
+        env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
+        wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE");
+        wait_clocks(10);
+
+        // No answers in self-refresh, while new requests are still accepted
+        answers_before  = 0;
+        accepted_before = 0;
+        for (int p = 0; p < build.ports; p++) begin
+          answers_before += r_handshakes[p] + b_handshakes[p];
+          accepted_before += a_handshakes[p];
+        end
+        for (int p = 0; p < build.ports; p++) begin
+          env.axi[p].send(line_txn(0, p, 64'h8_0000 + 64'h1000 * round + 64'h40 * p, 1));
+          env.axi[p].send(line_txn(1, p, 64'h8_0800 + 64'h1000 * round + 64'h40 * p, 2));
+        end
+        wait_clocks(3000);
+        answers_after  = 0;
+        accepted_after = 0;
+        for (int p = 0; p < build.ports; p++) begin
+          answers_after += r_handshakes[p] + b_handshakes[p];
+          accepted_after += a_handshakes[p];
+        end
+        if (answers_after != answers_before)
+          tb_error($sformatf("%0d R or B handshakes in self-refresh", answers_after - answers_before));
+        if (accepted_after == accepted_before)
+          tb_error("no AR or AW accepted into the port buffers in self-refresh");
+
+        env.reg_write("CTRL", ctrl);
+        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE");
+        exit_seen = cycle;
+
+        for (int i = first; i < dfi_log.size(); i++) begin
+          if (dfi_log[i].cmd == DfiSre) sre_cycle = dfi_log[i].cycle;
+          if (dfi_log[i].cmd == DfiSrx && srx_cycle == 0) srx_cycle = dfi_log[i].cycle;
+        end
+        if (sre_cycle == 0 || srx_cycle <= sre_cycle) tb_error("SRE and SRX not both on the DFI");
+        for (int i = first; i < dfi_log.size(); i++) begin
+          if (dfi_log[i].cycle > sre_cycle && dfi_log[i].cycle < srx_cycle)
+            tb_error($sformatf("DFI %s at %0d in self-refresh", dfi_log[i].cmd.name(),
+                               dfi_log[i].cycle));
+        end
+        for (int r = 0; r < build.ranks; r++) begin
+          refresh_extremes(r, sre_cycle, debt, ahead, refreshes);
+          if (refreshes_owed(sre_cycle, init_late) > longint'(refreshes))
+            tb_error($sformatf("SRE at %0d with %0d refreshes owed on rank %0d", sre_cycle,
+                               refreshes_owed(sre_cycle, init_late) - refreshes, r));
+        end
+        $display("self_refresh: SRE at %0d, SRX at %0d, %0d requests accepted in self-refresh",
+                 sre_cycle, srx_cycle, accepted_after - accepted_before);
+
+        // The refresh count restarts at exit, so later checks count from there
+        foreach (dfi_log[i]) if (dfi_log[i].cycle >= srx_cycle) kept.push_back(dfi_log[i]);
+        dfi_log    = kept;
+        init_early = srx_cycle;
+        init_late  = exit_seen;
+        wait_clocks(1500);
+      end
+      stop_traffic();
+    endtask
+  endclass
+
+  // Mode-register writes while traffic runs
+  class test_mrs_traffic extends pdc_tb_sys_test;
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      int unsigned writes[$] = '{6, 3, 6, 1};
+      int unsigned images[int unsigned];
+      int unsigned seen = 0;
+
+      start_up(1, 1);
+      for (int i = 0; i <= 6; i++) images[i] = pdc_sw_reg_reset(pdc_sw_reg_find($sformatf("MR%0d", i)), 0);
+      traffic          = new_traffic();
+      traffic.wrap_pct = 0;
+      set_backpressure(5, 5);
+      start_traffic((1 << build.ports) - 1, 10);
+
+      foreach (writes[i]) begin
+        wait_clocks($urandom_range(300, 900));
+        mode_register_write(writes[i], images[writes[i]]);
+      end
+      wait_clocks(500);
+      stop_traffic();
+
+      foreach (dfi_log[i]) begin
+        dfi_record_t record = dfi_log[i];
+        int unsigned index;
+        if (record.cmd != DfiMrs) continue;
+        index = {record.bank_group[0], record.bank[1:0]};
+        seen++;
+        if (record.address[13:0] != images[index][13:0])
+          tb_error($sformatf("MRS MR%0d opcode 0x%04h, image 0x%04h", index, record.address[13:0],
+                             images[index]));
+      end
+      $display("mrs_traffic: %0d MRS on the DFI for %0d mode-register writes", seen,
+               writes.size());
+      if (seen != writes.size() * build.ranks)
+        tb_error($sformatf("%0d MRS commands, expected %0d", seen, writes.size() * build.ranks));
+    endtask
+  endclass
+
+  // R10: a static refresh limit written while running is refused
+  class test_r10 extends pdc_tb_sys_test;
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      string       names [$];
+      int unsigned values[$];
+      bit   [31:0] value;
+      bit   [31:0] err;
+
+      start_up(1, 1);
+      traffic = new_traffic();
+      traffic.wrap_pct = 0;
+      start_traffic((1 << build.ports) - 1, 6);
+      wait_clocks(600);
+
+      names.push_back("REF_POSTPONE");
+      values.push_back(2);
+      names.push_back("REF_PULLIN");
+      values.push_back(1);
+      names.push_back("T_REFI");
+      values.push_back(2000);
+      foreach (names[i]) begin
+        bit [31:0] previous;
+        env.reg_write("ERR_STATUS", 32'hFFFF_FFFF);
+        env.reg_read(names[i], previous);
+        env.reg_write(names[i], values[i], 1);
+        env.reg_read(names[i], value);
+        env.reg_read("ERR_STATUS", err);
+        if (value !== previous)
+          tb_error($sformatf("%s changed from %0d to %0d while running", names[i], previous, value));
+        if (!(err & pdc_sw_err_refused_write()))
+          tb_error($sformatf("refused write of %s did not set REFUSED_WRITE", names[i]));
+      end
+      wait_clocks(600);
+      stop_traffic();
+      $display("r10: static refresh registers refused while running");
+    endtask
+  endclass
+
+  // R11: MR0 with DLL reset while reads are queued holds READ for tDLLK
+  class test_r11 extends pdc_tb_sys_test;
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    virtual function pdc_tb_txn next_txn(int unsigned port);
+      return line_txn(0, port, compose(0, $urandom_range(0, bank_groups() - 1), $urandom_range(0, 3),
+                                       $urandom_range(0, 15), $urandom_range(0, 127)),
+                      $urandom_range(0, 3));
+    endfunction
+
+    virtual task run();
+      int unsigned     mr0 = pdc_sw_reg_reset(pdc_sw_reg_find("MR0"), 0);
+      longint unsigned gap_min = '1;
+      bit       [31:0] status;
+
+      if (!(mr0 & 32'h100)) tb_error("MR0 reset image without the DLL reset bit");
+      start_up(1, 1);
+      set_backpressure(0, 0);
+      start_traffic((1 << build.ports) - 1, 12);
+
+      for (int round = 0; round < 2; round++) begin
+        longint unsigned mrs_mclk = 0;
+        longint unsigned read_mclk = 0;
+        int unsigned     first = dfi_log.size();
+
+        wait_clocks(400);
+        env.reg_read("STATUS", status);
+        if (((status & 32'hFF00) >> 8) == 0) tb_info("read queue empty at the MR0 write");
+        mode_register_write(0, mr0);
+        wait_clocks(700);
+
+        for (int i = first; i < dfi_log.size(); i++) begin
+          if (dfi_log[i].cmd == DfiMrs && mrs_mclk == 0) mrs_mclk = mclk(dfi_log[i]);
+          if (dfi_log[i].cmd == DfiRd && mrs_mclk != 0 && read_mclk == 0) read_mclk = mclk(dfi_log[i]);
+        end
+        if (mrs_mclk == 0 || read_mclk == 0) begin
+          tb_error("no MR0 write or no READ after it on the DFI");
+        end else begin
+          if (read_mclk - mrs_mclk < gap_min) gap_min = read_mclk - mrs_mclk;
+          if (read_mclk - mrs_mclk < env.programmed["T_DLLK"])
+            tb_error($sformatf("READ %0d memory clocks after MR0 with DLL reset, tDLLK %0d",
+                               read_mclk - mrs_mclk, env.programmed["T_DLLK"]));
+        end
+      end
+      stop_traffic();
+      $display("r11: first READ %0d memory clocks after MR0 DLL reset (limit %0d)", gap_min,
+               env.programmed["T_DLLK"]);
+    endtask
+  endclass
+
+  // R2: WRITE in one bank group, READ in another, write-to-read from write data end
+  class test_r2 extends pdc_tb_sys_test;
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      longint unsigned write_end[int unsigned];
+      longint          slack_short = longint'(1) << 40;
+      longint          slack_long = longint'(1) << 40;
+      int unsigned     pairs = 0;
+      int unsigned     cwl;
+
+      start_up(1, 1);
+      cwl = env.programmed["T_CWL"];
+      set_backpressure(0, 0);
+      for (int i = 0; i < 400; i++) begin
+        int unsigned writer = port_of(1);
+        int unsigned reader = port_of(2);
+        int unsigned row = $urandom_range(0, 3);
+        int unsigned column = $urandom_range(0, 127);
+        while (env.pending() > 8) @(negedge env.sys.clk);
+        env.axi[writer].send(line_txn(1, writer, compose(0, 0, $urandom_range(0, 3), row, column)));
+        env.axi[reader].send(line_txn(0, reader, compose(0, 1, $urandom_range(0, 3), row, column)));
+        wait_clocks($urandom_range(0, 30));
+      end
+      env.drain();
+
+      // Independent check of write-to-read on the command log
+      foreach (dfi_log[i]) begin
+        dfi_record_t record = dfi_log[i];
+        int unsigned key = record.rank * 4 + record.bank_group;
+        if (record.cmd == DfiWr) write_end[key] = mclk(record) + cwl + 4;
+        if (record.cmd != DfiRd) continue;
+        foreach (write_end[other]) begin
+          int unsigned limit = env.programmed[(other == key) ? "T_WTR_L" : "T_WTR_S"];
+          longint      slack = longint'(mclk(record)) - longint'(write_end[other]) - limit;
+          if (other / 4 != record.rank) continue;
+          if (slack < 0)
+            tb_error($sformatf(
+                     "READ at memory clock %0d (bg %0d) %0d after write data of bg %0d ended, limit %0d",
+                     mclk(record),
+                     record.bank_group,
+                     longint'(mclk(record)) - longint'(write_end[other]),
+                     other % 4,
+                     limit
+                     ));
+          if (other == key && slack < slack_long) slack_long = slack;
+          if (other != key && slack < slack_short) slack_short = slack;
+          if (other != key && slack < 40) pairs++;
+        end
+      end
+      $display("r2: %0d READs within 40 memory clocks of their limit after a WRITE to another bank group, least slack %0d (tWTR_S), %s (tWTR_L)",
+               pairs, slack_short,
+               (slack_long == longint'(1) << 40) ? "none" : $sformatf("%0d", slack_long));
+      if (pairs == 0) tb_error("no READ followed a WRITE to another bank group closely");
+    endtask
+  endclass
+
+  // R1: both CAS on phase 1, alternating bank groups at one READ every two clocks
+  class test_r1 extends pdc_tb_sys_test;
+    longint unsigned next_line;
+
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    virtual function pdc_tb_txn next_txn(int unsigned port);
+      pdc_tb_txn txn = line_txn(0, port, 64'h20_0000 + next_line * LineBytes, 0);
+      next_line++;
+      return txn;
+    endfunction
+
+    virtual task run();
+      int unsigned     port = (build.ports > 1) ? 1 : 0;
+      int unsigned     gaps      [int unsigned];
+      int unsigned     pairs = 0;
+      int unsigned     fast = 0;
+      longint unsigned first;
+      string           text = "";
+      dfi_record_t     reads     [$];
+
+      start_up(1, 1);
+      if (dfi_read_phase != 1 || dfi_write_phase != 1)
+        tb_error($sformatf("CAS phases %0d and %0d at reset latencies, expected 1 and 1",
+                           dfi_read_phase, dfi_write_phase));
+      env.axi[port].max_reads = build.buffer_lines;
+      set_backpressure(0, 0);
+      start_traffic(1 << port, build.buffer_lines + 4);
+      wait_clocks(300);
+      first = cycle;
+      wait_clocks(4000);
+      stop_traffic();
+
+      foreach (dfi_log[i]) if (dfi_log[i].cmd == DfiRd && dfi_log[i].cycle >= first) reads.push_back(dfi_log[i]);
+      for (int i = 1; i < reads.size(); i++) begin
+        int unsigned gap;
+        if (reads[i].bank_group == reads[i-1].bank_group || reads[i].rank != reads[i-1].rank) continue;
+        gap = reads[i].cycle - reads[i-1].cycle;
+        pairs++;
+        if (gap == 2) fast++;
+        if (gap < 2) tb_error($sformatf("READs to two bank groups %0d clocks apart at %0d", gap,
+                                        reads[i].cycle));
+        gaps[gap > 8 ? 9 : gap] = gaps.exists(gap > 8 ? 9 : gap) ? gaps[gap > 8 ? 9 : gap] + 1 : 1;
+      end
+      foreach (gaps[gap]) text = {text, $sformatf(" %0d:%0d", gap, gaps[gap])};
+      $display("r1: %0d of %0d alternating bank-group READ pairs 2 clocks apart (at least 90%%), gaps%s",
+               fast, pairs, text);
+      if (pairs == 0 || fast * 10 < pairs * 9)
+        tb_error($sformatf("only %0d of %0d alternating READ pairs at 2 clocks", fast, pairs));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Test selection
+  // ===========================================================================
+
+  function automatic pdc_tb_test create_sys_test(string name, pdc_tb_env env);
+    case (name)
+      "target1": begin
+        test_target1 t = new(env);
+        return t;
+      end
+      "target2": begin
+        test_target2 t = new(env);
+        return t;
+      end
+      "target3": begin
+        test_target3 t = new(env);
+        return t;
+      end
+      "partial_race": begin
+        test_partial_race t = new(env);
+        return t;
+      end
+      "refresh_drain": begin
+        test_refresh_drain t = new(env);
+        return t;
+      end
+      "one_bank_group": begin
+        test_one_bank_group t = new(env);
+        return t;
+      end
+      "rd_dbi_switch": begin
+        test_rd_dbi_switch t = new(env);
+        return t;
+      end
+      "reset_inflight": begin
+        test_reset_inflight t = new(env);
+        return t;
+      end
+      "ref_idle": begin
+        test_refresh_cadence t = new(env, "idle");
+        return t;
+      end
+      "ref_traffic": begin
+        test_refresh_cadence t = new(env, "traffic");
+        return t;
+      end
+      "ref_postpone": begin
+        test_refresh_cadence t = new(env, "postpone");
+        return t;
+      end
+      "zqcs": begin
+        test_zqcs t = new(env);
+        return t;
+      end
+      "self_refresh": begin
+        test_self_refresh t = new(env);
+        return t;
+      end
+      "mrs_traffic": begin
+        test_mrs_traffic t = new(env);
+        return t;
+      end
+      "r10": begin
+        test_r10 t = new(env);
+        return t;
+      end
+      "r11": begin
+        test_r11 t = new(env);
+        return t;
+      end
+      "r2": begin
+        test_r2 t = new(env);
+        return t;
+      end
+      "r1": begin
+        test_r1 t = new(env);
+        return t;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
+
+// =============================================================================
+// Probe of DFI read valid, R channel and PHY bus counters
+// =============================================================================
+
+module pdc_tb_sys_probe #(
+    parameter int unsigned PORTS    = 4,
+    parameter int unsigned DQ_WIDTH = 64
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic [pdc_pkg::Phases-1:0]                    wrdata_en,
+    input logic [pdc_pkg::Phases-1:0][   2*DQ_WIDTH-1:0] wrdata,
+    input logic [pdc_pkg::Phases-1:0][   DQ_WIDTH/4-1:0] wrdata_mask,
+    input logic [pdc_pkg::Phases-1:0]                    rddata_valid,
+    input logic [         PORTS-1:0]   rvalid,
+    input logic [         PORTS-1:0]   rready,
+    input logic [         PORTS-1:0]   rlast,
+    input logic [         PORTS-1:0]   bvalid,
+    input logic [         PORTS-1:0]   bready,
+    input logic [         PORTS-1:0]   arvalid,
+    input logic [         PORTS-1:0]   arready,
+    input logic [         PORTS-1:0]   awvalid,
+    input logic [         PORTS-1:0]   awready,
+    input longint unsigned             busy_clocks,
+    input longint unsigned             memory_clocks
+);
+  import pdc_tb_sys_tests_pkg::*;
+
+  localparam int unsigned Lanes = DQ_WIDTH / 8;
+
+  bit [PORTS-1:0] last_waiting;
+  bit             enable_ring [64];
+
+  // A byte sent inverted must show at least five ones, any other at least four
+  function automatic void check_dbi(int unsigned phase);
+    for (int t = 0; t < 2; t++) begin
+      for (int l = 0; l < int'(Lanes); l++) begin
+        logic [7:0] data = wrdata[phase][t*DQ_WIDTH+l*8+:8];
+        logic       inverted = wrdata_mask[phase][t*Lanes+l];
+        dbi_bytes++;
+        if ($countones(data) < (inverted ? 5 : 4)) begin
+          if (dbi_errors == 0)
+            pdc_tb_pkg::tb_error($sformatf(
+                                 "write DBI: phase %0d transfer %0d lane %0d byte 0x%02h with mask %0d",
+                                 phase,
+                                 t,
+                                 l,
+                                 data,
+                                 inverted
+                                 ));
+          dbi_errors++;
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    for (int p = 0; p < pdc_pkg::Phases; p++) begin
+      longint unsigned mclk = 2 * pdc_tb_pkg::cycle + p;
+      enable_ring[mclk%64] = rst_n && wrdata_en[p];
+      if (rst_n && check_write_dbi && enable_ring[(mclk-write_data_delay)%64]) check_dbi(p);
+    end
+
+    phy_busy_clocks   = busy_clocks;
+    phy_memory_clocks = memory_clocks;
+    if (rst_n && rddata_valid != '0) last_rddata_valid_cycle = pdc_tb_pkg::cycle;
+    for (int p = 0; p < PORTS; p++) begin
+      if (rst_n && rvalid[p] && rlast[p] && !last_waiting[p])
+        last_beats.push_back('{p, pdc_tb_pkg::cycle, last_rddata_valid_cycle});
+      last_waiting[p] = rst_n && rvalid[p] && rlast[p] && !rready[p];
+      if (rst_n && rvalid[p] && rready[p]) r_handshakes[p]++;
+      if (rst_n && bvalid[p] && bready[p]) b_handshakes[p]++;
+      if (rst_n && arvalid[p] && arready[p]) a_handshakes[p]++;
+      if (rst_n && awvalid[p] && awready[p]) a_handshakes[p]++;
+    end
+  end
+
+endmodule
+
+bind tb_top pdc_tb_sys_probe #(
+    .PORTS   (PORTS),
+    .DQ_WIDTH(DQ_WIDTH)
+) u_sys_probe (
+    .clk          (clk),
+    .rst_n        (sys_if.rst_n),
+    .wrdata_en    (dfi_wrdata_en),
+    .wrdata       (dfi_wrdata),
+    .wrdata_mask  (dfi_wrdata_mask),
+    .rddata_valid (dfi_rddata_valid),
+    .rvalid       (rvalid),
+    .rready       (rready),
+    .rlast        (rlast),
+    .bvalid       (bvalid),
+    .bready       (bready),
+    .arvalid      (arvalid),
+    .arready      (arready),
+    .awvalid      (awvalid),
+    .awready      (awready),
+    .busy_clocks  (u_phy.data_busy_clocks),
+    .memory_clocks(u_phy.clocks)
+);

@@ -294,10 +294,12 @@ answered OKAY, never EXOKAY. AxCACHE, AxPROT and AxQOS are ignored.
 5.2 Reads
 ---------
 
-An AR is split into 64-byte lines. Read data of one ID is returned in AR
-order. Data of different IDs may be returned out of AR order and may
-interleave, but only at line boundaries, so the beats of one line of one
-transaction are always contiguous on R. In a narrow read the active byte
+An AR is split into 64-byte lines, one request per distinct line. Read data
+of one ID is returned in AR order. Data of different IDs may be returned out
+of AR order and may interleave, but only at line boundaries, so the beats of
+one visit to a line are always contiguous on R. A WRAP burst that starts
+inside a line and wraps back to it visits that line twice, and reads it from
+the DRAM once. In a narrow read the active byte
 lanes of each beat carry the data, and the other lanes carry undefined
 values.
 
@@ -311,7 +313,9 @@ one completes.
 
 W beats are accepted into the port's write buffer in AW order. A line whose
 byte strobes are not all set is a partial line, and the bytes without a
-strobe keep their memory value. The B response is sent, in AW order for the
+strobe keep their memory value. Every distinct line of a burst is written
+once, so a WRAP burst that wraps back into its first line writes the bytes of
+both visits together, as one line. The B response is sent, in AW order for the
 port, once every line of the burst has been queued. From that clock on,
 every read accepted by any port returns the written bytes or newer ones.
 

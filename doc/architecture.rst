@@ -135,6 +135,18 @@ counter for distance T that was loaded by a command on phase q holds
 T + q - 2 and counts down by two each clock, saturating at zero. A command on
 phase p is legal when the counter is at most p.
 
+Every command but MRS and SRX waits tRFC after REF, tZQCS after ZQCS,
+tZQinit after ZQCL, tMOD after MRS and tXS after SRX. MRS waits tMRD after
+MRS and the same REF, ZQ and SRX distances. REF, ZQCS, ZQCL, SRE and MRS wait
+tRP after the last PRE or PREA of the rank. In self-refresh only SRX is
+legal, tCKESR after SRE. Across ranks the data windows (READ from command +
+RL, WRITE from command + CWL, four memory clocks each) are tRTRS apart in
+command order. WRITE after READ also needs RL + 6 - CWL on any rank. The row
+command and the CAS of one clock must not share a bank, and a rank-wide row
+command must not share the CAS's rank, because neither answer sees the
+other. Loads are registered from ``cfg_i``, so a timing or read DBI change
+takes effect one clock later.
+
 Rank-level answers (``prea``, ``ref_cmd``, ``mrs``, ``zq``, ``sre``, ``srx``)
 cover the rank's timing only. Bank state, such as an open row before REF, is
 the scheduler's and the maintenance unit's concern.

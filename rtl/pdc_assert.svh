@@ -28,7 +28,12 @@
 
 `endif
 
+// Yosys has no $isunknown, and a proof has no X to find
+`ifdef FORMAL
+`define PDC_ASSERT_KNOWN(name, sig)
+`else
 `define PDC_ASSERT_KNOWN(name, sig) `PDC_ASSERT(name, !$isunknown(sig))
+`endif
 
 // Static parameter checks, evaluated at elaboration
 `define PDC_ASSERT_STATIC(name, cond) \

@@ -35,6 +35,7 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) \
 # One binary per build
 # -----------------------------------------------------------------------------
 
+.PRECIOUS: $(BUILD_DIR)/tb_%/Vtb_top
 tb-build-%: $(BUILD_DIR)/tb_%/Vtb_top ;
 
 $(BUILD_DIR)/tb_%/Vtb_top: $(TB_SOURCES) $(TB_C_SOURCES) $(TB_RTL_DEPS)

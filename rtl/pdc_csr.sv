@@ -90,6 +90,7 @@ module pdc_csr
 
   // Refresh, PHY and map
   localparam addr_t AddrRefPostpone = 12'h0C0;
+  localparam logic [3:0] RefLimitMax = 4'd8;
   localparam addr_t AddrRefPullin = 12'h0C4;
   localparam addr_t AddrZqcsInterval = 12'h0C8;
   localparam addr_t AddrDfiWrlat = 12'h0D0;
@@ -403,18 +404,24 @@ module pdc_csr
     logic [       31:0] new_wq_high;
     logic [       31:0] new_wq_low;
     logic [       31:0] new_rt_reserve;
+    logic [        3:0] new_ref_postpone;
+    logic [        3:0] new_ref_pullin;
+    logic [        5:0] new_rt_max_lines;
     logic [MrWidth-1:0] new_mr5;
 
-    new_wrlat      = 6'(lane_merge(32'(cfg_q.tphy_wrlat), pwdata_i, lane_mask));
-    new_wrdata     = 4'(lane_merge(32'(cfg_q.tphy_wrdata), pwdata_i, lane_mask));
-    new_map_mode   = 2'(lane_merge(32'(cfg_q.map_mode), pwdata_i, lane_mask));
-    new_mrs_index  = 3'(lane_merge(32'(mrs_index_q), pwdata_i, lane_mask));
-    new_wq_high    = lane_merge(32'(cfg_q.wq_high), pwdata_i, lane_mask);
-    new_wq_low     = lane_merge(32'(cfg_q.wq_low), pwdata_i, lane_mask);
-    new_rt_reserve = lane_merge(32'(cfg_q.rt_reserve), pwdata_i, lane_mask);
-    new_mr5        = MrWidth'(lane_merge(32'(cfg_q.mr[Mr5Index]), pwdata_i, lane_mask));
+    new_wrlat        = 6'(lane_merge(32'(cfg_q.tphy_wrlat), pwdata_i, lane_mask));
+    new_wrdata       = 4'(lane_merge(32'(cfg_q.tphy_wrdata), pwdata_i, lane_mask));
+    new_map_mode     = 2'(lane_merge(32'(cfg_q.map_mode), pwdata_i, lane_mask));
+    new_mrs_index    = 3'(lane_merge(32'(mrs_index_q), pwdata_i, lane_mask));
+    new_wq_high      = lane_merge(32'(cfg_q.wq_high), pwdata_i, lane_mask);
+    new_wq_low       = lane_merge(32'(cfg_q.wq_low), pwdata_i, lane_mask);
+    new_rt_reserve   = lane_merge(32'(cfg_q.rt_reserve), pwdata_i, lane_mask);
+    new_mr5          = MrWidth'(lane_merge(32'(cfg_q.mr[Mr5Index]), pwdata_i, lane_mask));
+    new_ref_postpone = 4'(lane_merge(32'(cfg_q.ref_postpone), pwdata_i, lane_mask));
+    new_ref_pullin   = 4'(lane_merge(32'(cfg_q.ref_pullin), pwdata_i, lane_mask));
+    new_rt_max_lines = 6'(lane_merge(32'(cfg_q.rt_max_lines), pwdata_i, lane_mask));
 
-    refuse         = !mapped;
+    refuse           = !mapped;
     if (pwrite_i) begin
       refuse = !mapped || read_only || (static_reg && running);
 
@@ -426,6 +433,13 @@ module pdc_csr
           refuse = refuse || 7'(cfg_q.tphy_wrlat) + 7'(new_wrdata) < 7'(MinWriteDelay);
         end
         AddrMapMode:   refuse = refuse || new_map_mode == 2'd3;
+        AddrRefPostpone: begin
+          refuse = refuse || new_ref_postpone == '0 || new_ref_postpone > RefLimitMax;
+        end
+        AddrRefPullin: refuse = refuse || new_ref_pullin > RefLimitMax;
+        AddrRtMaxLines: begin
+          refuse = new_rt_max_lines == '0 || new_rt_max_lines > 6'(BufferLinesMax);
+        end
         AddrMrsCmd: begin
           refuse = mrs_go && (mrs_busy || !maint_status_i.init_done || new_mrs_index > MrIndexLast);
         end

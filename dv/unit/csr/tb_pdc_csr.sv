@@ -241,6 +241,9 @@ module tb_pdc_csr;
       "PDC_WQ_HIGH": return merged == 0 || merged > QUEUE_DEPTH || merged <= model["PDC_WQ_LOW"];
       "PDC_WQ_LOW": return merged == 0 || merged > QUEUE_DEPTH || merged >= model["PDC_WQ_HIGH"];
       "PDC_RT_RESERVE": return merged >= QUEUE_DEPTH;
+      "PDC_REF_POSTPONE": return field == 0 || field > 8;
+      "PDC_REF_PULLIN": return field > 8;
+      "PDC_RT_MAX_LINES": return field == 0 || field > BufferLinesMax;
       default: return 1'b0;
     endcase
   endfunction

@@ -24,11 +24,21 @@ all: lint test elab
 # Lint: Verilator -Wall and slang on every shipped build
 # -----------------------------------------------------------------------------
 
+# slang waivers:
+#   unused-but-set-variable  the unused_* sinks collect deliberately unused bits
+#   empty-output-connection  shared submodule outputs a unit does not need
+#   case-enum-explicit       case statements whose default arm covers the rest
+#   unused-port              inputs kept for a uniform unit interface, also
+#                            waived with their reasons in rtl/lint.vlt
+SLANG_WAIVERS := -Wno-unused-but-set-variable -Wno-empty-output-connection \
+                 -Wno-case-enum-explicit -Wno-unused-port
+
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall -f rtl/pdc.f rtl/lint.vlt --top-module pdc_top $(PARAMS_$*)
-	$(SLANG) -f rtl/pdc.f --top pdc_top -Weverything -Wno-unused-but-set-variable $(PARAMS_$*) -q
+	$(SLANG) -f rtl/pdc.f --top pdc_top -Weverything $(SLANG_WAIVERS) --error-limit 0 \
+	  -Werror $(PARAMS_$*) -q
 
 # -----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design and checks structure

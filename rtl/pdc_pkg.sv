@@ -122,12 +122,6 @@ package pdc_pkg;
   // DRAM coordinates
   // ===========================================================================
 
-  typedef struct packed {
-    logic [RankWidth-1:0] rank;
-    logic [BgWidth-1:0]   bg;
-    logic [BankWidth-1:0] bank;
-  } bank_id_t;
-
   // Address of one BL8 burst. col holds column bits 9:3.
   typedef struct packed {
     logic [RankWidth-1:0]     rank;

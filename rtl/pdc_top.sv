@@ -112,7 +112,7 @@ module pdc_top
   // Build checks
   // ===========================================================================
 
-  `PDC_ASSERT_STATIC(DqWidthLegal, DQ_WIDTH == 64 || DQ_WIDTH == 32 || DQ_WIDTH == 16)
+  `PDC_ASSERT_STATIC(DqWidthLegal, (DQ_WIDTH == 64 || DQ_WIDTH == 32 || DQ_WIDTH == 16) && DQ_WIDTH <= DqWidthMax)
   `PDC_ASSERT_STATIC(DeviceWidthLegal, DEVICE_WIDTH == 16 || DEVICE_WIDTH == 8)
   `PDC_ASSERT_STATIC(RanksLegal, RANKS == 1 || RANKS == 2)
   `PDC_ASSERT_STATIC(QueueDepthLegal, QUEUE_DEPTH >= 8 && QUEUE_DEPTH <= QueueDepthMax)
@@ -209,7 +209,7 @@ module pdc_top
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     logic port_rt;
 
-    assign port_rt = cfg.rt_en && (cfg.rt_port == PortWidth'(p));
+    assign port_rt = cfg.rt_en && (int'(cfg.rt_port) == p);
 
     pdc_axi_port #(
         .DQ_WIDTH    (DQ_WIDTH),

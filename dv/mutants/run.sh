@@ -45,7 +45,8 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
   timeout "$limit" make -C "$copy" --no-print-directory PDC_ROOT="$copy" \
     BUILD_DIR="$copy/build" "$test" >"$log" 2>&1
   status=$?
-  if grep -q -E '%Error|error:' "$log" && ! grep -q -E 'passed, [0-9]+ failed' "$log"; then
+  # Compile errors from Verilator or the C++ compiler, not a failing run
+  if grep -q -E '%Error: Exiting due to|\.(cpp|h):[0-9]+:[0-9]+: error:' "$log"; then
     echo "mutant $id ($unit $kind): build error, not a kill"
     broken=$((broken + 1))
   elif ((status == 124)); then

@@ -710,8 +710,10 @@ When ``CTRL.ZQCS_EN`` is set, ZQCS follows the REF that completes every
 Setting ``CTRL.SR_REQ`` stops admission. Once the queues and the reads in
 flight have drained, every rank is precharged, every owed refresh is issued,
 and SRE is sent to each rank. ``STATUS.SR_ACTIVE`` is then set, and the
-refresh count stops with nothing owed. Clearing ``SR_REQ`` sends SRX to each
-rank after tCKESR, clears ``SR_ACTIVE`` and restarts the refresh count.
+refresh count stops with nothing owed. Refreshes pulled in before SRE still
+count after SRX, as the DDR4 standard requires. Clearing ``SR_REQ`` sends SRX
+to each rank after tCKESR, clears ``SR_ACTIVE`` and restarts the refresh
+count.
 Commands other than READ follow after tXS, and READ after tXSDLL. Clearing
 ``SR_REQ`` before SRE abandons the entry after the PREAs. Static registers
 may be written while ``SR_ACTIVE`` is set.

@@ -93,7 +93,7 @@ module pdc_maint_refresh
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           debt_q <= '0;
-        end else if (clear_i[r]) begin
+        end else if (clear_i[r] && (debt_q > 0)) begin
           debt_q <= '0;
         end else begin
           debt_q <= debt_q + $signed(DebtWidth'(tick)) - $signed(DebtWidth'(ref_done_i[r]));

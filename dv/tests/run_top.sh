@@ -40,7 +40,7 @@ while read -r build test seed; do
   result=FAIL
   if [[ ${build_ok[$build]} == 1 ]]; then
     timeout "$timeout_s" "$build_dir/tb_$build/Vtb_top" +test="$test" +seed="$seed" \
-      +build="$build" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
+      +build="$build" +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+100 > "$log" 2>&1
     status=$?
     if [[ $status == 0 ]] && grep -q "^RESULT PASS" "$log"; then
       result=PASS

@@ -232,6 +232,10 @@ An AR is split into lines, and each line takes a read-buffer slot before its
 request is sent. An outstanding-transaction table returns data in AR order
 per ID, and out of order across IDs, interleaving only at line boundaries.
 The real-time port holds at most ``cfg.rt_max_lines`` read lines outstanding.
+A WRAP burst that returns to its first line sends one request for that line.
+A write keeps the line's slot until the last visit has filled it, and a read
+delivers the line's beats in two runs from one slot, whose return visit holds
+only a record.
 W data fills write-buffer slots, one line each, and B is sent in AW order once
 every line of the burst is queued.
 

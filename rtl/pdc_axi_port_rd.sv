@@ -90,6 +90,8 @@ module pdc_axi_port_rd
   logic [LineOffsetWidth-1:0] visit_wrap;
   logic                       visit_fixed;
   logic                       visit_last;
+  logic                       visit_hold;
+  logic                       visit_revisit;
   logic [      UserWidth-1:0] visit_user;
   logic [       ID_WIDTH-1:0] visit_id;
   logic [     StampWidth-1:0] visit_stamp;
@@ -103,25 +105,27 @@ module pdc_axi_port_rd
       .UserWidth(UserWidth),
       .WrapSplit(1'b0)
   ) u_split (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .burst_ready_o (split_ready),
-      .burst_push_i  (ar_push),
-      .burst_addr_i  (araddr_i),
-      .burst_len_i   (arlen_i),
-      .burst_size_i  (arsize_i),
-      .burst_type_i  (arburst_i),
-      .burst_user_i  ({arid_i, now_q}),
-      .visit_valid_o (visit_valid),
-      .visit_ready_i (visit_ready),
-      .visit_line_o  (visit_line),
-      .visit_offset_o(visit_offset),
-      .visit_size_o  (visit_size),
-      .visit_count_o (visit_count),
-      .visit_wrap_o  (visit_wrap),
-      .visit_fixed_o (visit_fixed),
-      .visit_last_o  (visit_last),
-      .visit_user_o  (visit_user)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .burst_ready_o  (split_ready),
+      .burst_push_i   (ar_push),
+      .burst_addr_i   (araddr_i),
+      .burst_len_i    (arlen_i),
+      .burst_size_i   (arsize_i),
+      .burst_type_i   (arburst_i),
+      .burst_user_i   ({arid_i, now_q}),
+      .visit_valid_o  (visit_valid),
+      .visit_ready_i  (visit_ready),
+      .visit_line_o   (visit_line),
+      .visit_offset_o (visit_offset),
+      .visit_size_o   (visit_size),
+      .visit_count_o  (visit_count),
+      .visit_wrap_o   (visit_wrap),
+      .visit_fixed_o  (visit_fixed),
+      .visit_last_o   (visit_last),
+      .visit_hold_o   (visit_hold),
+      .visit_revisit_o(visit_revisit),
+      .visit_user_o   (visit_user)
   );
 
   assign visit_id    = visit_user[StampWidth+:ID_WIDTH];
@@ -160,14 +164,28 @@ module pdc_axi_port_rd
   // A request already shown stays valid even if the real-time limit is
   // lowered meanwhile, to keep the handshake stable.
   assign rt_ok          = !rt_i || (rt_lines_q < rt_max_lines_i) || req_hold_q;
-  assign rd_req_valid_o = visit_valid && pick_valid && !visit_fixed && rt_ok;
+  assign rd_req_valid_o = visit_valid && pick_valid && !visit_fixed && !visit_revisit && rt_ok;
   assign rd_req_o.line  = visit_line;
   always_comb begin
     rd_req_o.slot               = '0;
     rd_req_o.slot[SlotBits-1:0] = pick_slot;
   end
   assign req_fire    = rd_req_valid_o && rd_req_ready_i;
-  assign visit_ready = visit_valid && pick_valid && (visit_fixed || req_fire);
+  assign visit_ready = visit_valid && pick_valid && (visit_fixed || visit_revisit || req_fire);
+
+  // A WRAP that returns to its first line reads that line once. The return
+  // visit takes a slot for its record and its place in the ID order only,
+  // and reads its beats from the slot of the first visit, which stays pinned
+  // until the return visit has left on R.
+  logic [SlotBits-1:0] hold_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_slot_q <= '0;
+    end else if (visit_ready && visit_hold) begin
+      hold_slot_q <= pick_slot;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,8 +213,13 @@ module pdc_axi_port_rd
   logic  [   BeatsPerLine-1:0] arrived_q       [BUFFER_LINES];
   logic  [   BeatsPerLine-1:0] arrived_d       [BUFFER_LINES];
   logic  [       SlotBits-1:0] link_d          [BUFFER_LINES];
+  logic  [       SlotBits-1:0] rec_source_q    [BUFFER_LINES];
   logic  [   BUFFER_LINES-1:0] rec_last_q;
   logic  [   BUFFER_LINES-1:0] rec_fixed_q;
+  logic  [   BUFFER_LINES-1:0] rec_hold_q;
+  logic  [   BUFFER_LINES-1:0] rec_alias_q;
+  logic  [   BUFFER_LINES-1:0] pinned_q;
+  logic  [   BUFFER_LINES-1:0] pinned_d;
   logic  [   BUFFER_LINES-1:0] busy_q;
   logic  [   BUFFER_LINES-1:0] busy_d;
   logic  [   BUFFER_LINES-1:0] drained_q;
@@ -229,6 +252,9 @@ module pdc_axi_port_rd
   logic  [LineOffsetWidth-1:0] f_wrap_q;
   logic                        f_last_q;
   logic                        f_fixed_q;
+  logic                        f_hold_q;
+  logic                        f_alias_q;
+  logic  [       SlotBits-1:0] f_source_q;
   logic  [       ID_WIDTH-1:0] f_id_q;
   logic  [     StampWidth-1:0] f_stamp_q;
   logic                        f_need_q;
@@ -248,6 +274,10 @@ module pdc_axi_port_rd
   logic  [LineOffsetWidth-1:0] cur_wrap;
   logic                        cur_last;
   logic                        cur_fixed;
+  logic                        cur_hold;
+  logic                        cur_alias;
+  logic  [       SlotBits-1:0] cur_source;
+  logic  [       SlotBits-1:0] data_slot;
   logic  [       ID_WIDTH-1:0] cur_id;
   logic  [     StampWidth-1:0] cur_stamp;
   logic                        cur_need;
@@ -272,6 +302,9 @@ module pdc_axi_port_rd
       cur_wrap   = f_wrap_q;
       cur_last   = f_last_q;
       cur_fixed  = f_fixed_q;
+      cur_hold   = f_hold_q;
+      cur_alias  = f_alias_q;
+      cur_source = f_source_q;
       cur_id     = f_id_q;
       cur_stamp  = f_stamp_q;
       cur_need   = f_need_q;
@@ -284,13 +317,17 @@ module pdc_axi_port_rd
       cur_wrap   = rec_wrap_q[wr_slot];
       cur_last   = rec_last_q[wr_slot];
       cur_fixed  = 1'b0;
+      cur_hold   = rec_hold_q[wr_slot];
+      cur_alias  = 1'b0;
+      cur_source = wr_slot;
       cur_id     = rec_id_q[wr_slot];
       cur_stamp  = rec_stamp_q[wr_slot];
       cur_need   = 1'b1;
     end
   end
 
-  assign cur_beat = cur_offset[LineOffsetWidth-1:LaneBits];
+  assign cur_beat  = cur_offset[LineOffsetWidth-1:LaneBits];
+  assign data_slot = cur_alias ? cur_source : cur_slot;
 
   // Beat step
   logic                       fifo_room;
@@ -307,8 +344,8 @@ module pdc_axi_port_rd
   assign fifo_room = 32'(out_count_q) < OutDepth;
   assign bank_conflict = rbuf_wr_en_i && (wr_beat[0] == cur_beat[0]);
   assign bypass_now    = cur_valid && cur_need && !cur_fixed && (out_count_q == '0) &&
-      rbuf_wr_en_i && (wr_slot == cur_slot) && (wr_beat == cur_beat);
-  assign ram_read      = cur_valid && cur_need && !cur_fixed && arrived_q[cur_slot][cur_beat] &&
+      rbuf_wr_en_i && (wr_slot == data_slot) && (wr_beat == cur_beat);
+  assign ram_read      = cur_valid && cur_need && !cur_fixed && arrived_q[data_slot][cur_beat] &&
       !bank_conflict && fifo_room;
   assign emit = ram_read || bypass_now || (cur_valid && fifo_room && (cur_fixed || !cur_need));
   assign push = emit && !(bypass_now && rready_i);
@@ -330,20 +367,26 @@ module pdc_axi_port_rd
     logic [LineOffsetWidth-1:0] wrap;
     logic                       last;
     logic                       fixed;
+    logic                       hold;
+    logic                       alias_visit;
+    logic [SlotBits-1:0]        source;
     logic [ID_WIDTH-1:0]        id;
     logic [StampWidth-1:0]      stamp;
   } record_t;
 
   function automatic record_t record_of(input logic [SlotBits-1:0] slot);
     record_t record;
-    record.offset = rec_offset_q[slot];
-    record.count  = rec_count_q[slot];
-    record.size   = rec_size_q[slot];
-    record.wrap   = rec_wrap_q[slot];
-    record.last   = rec_last_q[slot];
-    record.fixed  = rec_fixed_q[slot];
-    record.id     = rec_id_q[slot];
-    record.stamp  = rec_stamp_q[slot];
+    record.offset      = rec_offset_q[slot];
+    record.count       = rec_count_q[slot];
+    record.size        = rec_size_q[slot];
+    record.wrap        = rec_wrap_q[slot];
+    record.last        = rec_last_q[slot];
+    record.fixed       = rec_fixed_q[slot];
+    record.hold        = rec_hold_q[slot];
+    record.alias_visit = rec_alias_q[slot];
+    record.source      = rec_source_q[slot];
+    record.id          = rec_id_q[slot];
+    record.stamp       = rec_stamp_q[slot];
     return record;
   endfunction
 
@@ -363,13 +406,14 @@ module pdc_axi_port_rd
   record_t                succ_record;
   record_t                load_record;
 
-  assign succ_slot   = link_q[cur_slot];
-  assign succ_ready  = f_has_succ_q && (first_arrived_q[f_succ_q] || rec_fixed_q[f_succ_q]);
-  assign cand_take   = cand_valid_q && (finish || !f_active_q);
-  assign succ_take   = finish && f_active_q && !cand_valid_q && succ_ready;
-  assign f_load      = cand_take || succ_take;
-  assign load_slot   = cand_take ? cand_slot_q : f_succ_q;
-  assign next_slot   = f_load ? load_slot : cur_slot;
+  assign succ_slot = link_q[cur_slot];
+  assign succ_ready  = f_has_succ_q &&
+      (first_arrived_q[f_succ_q] || rec_fixed_q[f_succ_q] || rec_alias_q[f_succ_q]);
+  assign cand_take = cand_valid_q && (finish || !f_active_q);
+  assign succ_take = finish && f_active_q && !cand_valid_q && succ_ready;
+  assign f_load = cand_take || succ_take;
+  assign load_slot = cand_take ? cand_slot_q : f_succ_q;
+  assign next_slot = f_load ? load_slot : cur_slot;
   assign cand_record = record_of(cand_slot_q);
   assign succ_record = record_of(f_succ_q);
   assign load_record = cand_take ? cand_record : succ_record;
@@ -411,6 +455,9 @@ module pdc_axi_port_rd
       f_wrap_q   <= '0;
       f_last_q   <= 1'b0;
       f_fixed_q  <= 1'b0;
+      f_hold_q   <= 1'b0;
+      f_alias_q  <= 1'b0;
+      f_source_q <= '0;
       f_id_q     <= '0;
       f_stamp_q  <= '0;
       f_need_q   <= 1'b0;
@@ -423,6 +470,9 @@ module pdc_axi_port_rd
       f_wrap_q   <= load_record.wrap;
       f_last_q   <= load_record.last;
       f_fixed_q  <= load_record.fixed;
+      f_hold_q   <= load_record.hold;
+      f_alias_q  <= load_record.alias_visit;
+      f_source_q <= load_record.source;
       f_id_q     <= load_record.id;
       f_stamp_q  <= load_record.stamp;
       f_need_q   <= 1'b1;
@@ -437,6 +487,9 @@ module pdc_axi_port_rd
       f_wrap_q   <= cur_wrap;
       f_last_q   <= cur_last;
       f_fixed_q  <= cur_fixed;
+      f_hold_q   <= cur_hold;
+      f_alias_q  <= cur_alias;
+      f_source_q <= cur_source;
       f_id_q     <= cur_id;
       f_stamp_q  <= cur_stamp;
       f_need_q   <= next_need;
@@ -456,7 +509,7 @@ module pdc_axi_port_rd
   logic [    SlotBits-1:0] cand_slot_d;
 
   always_comb begin
-    ready_mask = eligible_q & (first_arrived_q | rec_fixed_q);
+    ready_mask = eligible_q & (first_arrived_q | rec_fixed_q | rec_alias_q);
     if (cand_valid_q) begin
       ready_mask[cand_slot_q] = 1'b0;
     end
@@ -519,7 +572,8 @@ module pdc_axi_port_rd
   // slot per clock.
   always_comb begin
     for (int unsigned slot = 0; slot < BUFFER_LINES; slot++) begin
-      complete[slot] = busy_q[slot] && drained_q[slot] && ((&arrived_q[slot]) || rec_fixed_q[slot]);
+      complete[slot] = busy_q[slot] && drained_q[slot] && !pinned_q[slot] &&
+          ((&arrived_q[slot]) || rec_fixed_q[slot] || rec_alias_q[slot]);
     end
   end
 
@@ -541,6 +595,7 @@ module pdc_axi_port_rd
     id_tail_d       = id_tail_q;
     link_d          = link_q;
     arrived_d       = arrived_q;
+    pinned_d        = pinned_q;
 
     // Arrival
     if (rbuf_wr_en_i) begin
@@ -565,6 +620,9 @@ module pdc_axi_port_rd
     end
     if (finish) begin
       drained_d[cur_slot] = 1'b1;
+      if (cur_alias) begin
+        pinned_d[cur_source] = 1'b0;
+      end
       if (has_next_q[cur_slot]) begin
         if (!succ_take) begin
           eligible_d[succ_slot] = 1'b1;
@@ -580,6 +638,7 @@ module pdc_axi_port_rd
       has_next_d[pick_slot]      = 1'b0;
       first_arrived_d[pick_slot] = 1'b0;
       arrived_d[pick_slot]       = '0;
+      pinned_d[pick_slot]        = visit_hold;
       if (link_new) begin
         link_d[id_tail_q[visit_id]]     = pick_slot;
         has_next_d[id_tail_q[visit_id]] = 1'b1;
@@ -598,6 +657,7 @@ module pdc_axi_port_rd
       has_next_q      <= '0;
       eligible_q      <= '0;
       first_arrived_q <= '0;
+      pinned_q        <= '0;
       id_busy_q       <= '0;
       for (int unsigned id = 0; id < Ids; id++) begin
         id_tail_q[id] <= '0;
@@ -612,6 +672,7 @@ module pdc_axi_port_rd
       has_next_q      <= has_next_d;
       eligible_q      <= eligible_d;
       first_arrived_q <= first_arrived_d;
+      pinned_q        <= pinned_d;
       id_busy_q       <= id_busy_d;
       id_tail_q       <= id_tail_d;
       link_q          <= link_d;
@@ -623,9 +684,13 @@ module pdc_axi_port_rd
     if (!rst_ni) begin
       rec_last_q  <= '0;
       rec_fixed_q <= '0;
+      rec_hold_q  <= '0;
+      rec_alias_q <= '0;
     end else if (visit_ready) begin
       rec_last_q[pick_slot]  <= visit_last;
       rec_fixed_q[pick_slot] <= visit_fixed;
+      rec_hold_q[pick_slot]  <= visit_hold;
+      rec_alias_q[pick_slot] <= visit_revisit;
     end
   end
 
@@ -637,6 +702,7 @@ module pdc_axi_port_rd
       rec_wrap_q[pick_slot]   <= visit_wrap;
       rec_id_q[pick_slot]     <= visit_id;
       rec_stamp_q[pick_slot]  <= visit_stamp;
+      rec_source_q[pick_slot] <= hold_slot_q;
     end
   end
 
@@ -660,7 +726,7 @@ module pdc_axi_port_rd
         .clk_i  (clk_i),
         .req_i  (write || read),
         .we_i   (write),
-        .addr_i (write ? bank_addr(wr_slot, wr_beat) : bank_addr(cur_slot, cur_beat)),
+        .addr_i (write ? bank_addr(wr_slot, wr_beat) : bank_addr(data_slot, cur_beat)),
         .wdata_i(rbuf_wr_data_i),
         .rdata_o(bank_rdata[bank])
     );
@@ -693,7 +759,7 @@ module pdc_axi_port_rd
   assign late_data  = late_ram_q ? bank_rdata[late_bank_q] : last_data_q;
   assign pop        = (out_count_q != '0) && rready_i;
   assign entry_last = cur_last && beat_end;
-  assign entry_end  = beat_end && !cur_fixed;
+  assign entry_end  = beat_end && !cur_fixed && !cur_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -809,7 +875,11 @@ module pdc_axi_port_rd
   `PDC_ASSERT(LateEntryQueued, late_valid_q |-> out_count_q != '0)
   `PDC_ASSERT_KNOWN(RvalidKnown, rvalid_o)
   `PDC_ASSERT_KNOWN(RdReqValidKnown, rd_req_valid_o)
+  `PDC_ASSERT(ArriveNotAlias, rbuf_wr_en_i |-> !rec_alias_q[wr_slot])
+  `PDC_ASSERT(PinnedBusy, (pinned_q & ~busy_q) == '0)
+  `PDC_ASSERT(AliasSourcePinned, cur_valid && cur_alias |-> pinned_q[cur_source])
   `PDC_COVER(BypassStart, bypass_start && rready_i)
+  `PDC_COVER(AliasVisit, finish && cur_alias)
   `PDC_COVER(BypassMidVisit, f_active_q && bypass_now)
   `PDC_COVER(ReuseBeat, emit && !cur_need && !cur_fixed)
   `PDC_COVER(BankConflict, cur_valid && cur_need && arrived_q[cur_slot][cur_beat] && bank_conflict)

@@ -30,6 +30,8 @@ module pdc_axi_port_split
     output logic [LineOffsetWidth-1:0] visit_wrap_o,
     output logic                       visit_fixed_o,
     output logic                       visit_last_o,
+    output logic                       visit_hold_o,
+    output logic                       visit_revisit_o,
     output logic [      UserWidth-1:0] visit_user_o
 );
 
@@ -45,7 +47,8 @@ module pdc_axi_port_split
 
   // count and remaining hold beats minus one. wrap masks the offset bits that
   // wrap inside the line, line_wrap the line-address bits that wrap inside a
-  // WRAP region or, for INCR, inside the 4 KB page.
+  // WRAP region or, for INCR, inside the 4 KB page. wraps_back marks a burst
+  // whose last visit returns to the line of its first.
   typedef struct packed {
     logic [LineAddrWidth-1:0]   line;
     logic [LineOffsetWidth-1:0] offset;
@@ -56,6 +59,8 @@ module pdc_axi_port_split
     logic [LineOffsetWidth-1:0] line_wrap;
     logic                       fixed;
     logic                       last;
+    logic                       first;
+    logic                       wraps_back;
     logic [UserWidth-1:0]       user;
   } split_state_t;
 
@@ -96,6 +101,7 @@ module pdc_axi_port_split
     state.size      = size;
     state.remaining = len;
     state.fixed     = (burst == BurstFixed);
+    state.first     = 1'b1;
     state.user      = user;
 
     if (in_line) begin
@@ -113,8 +119,7 @@ module pdc_axi_port_split
     end
 
     // A read WRAP inside one line is one visit that wraps on the R side. A
-    // write one is cut at the wrap point so that no memory beat is visited
-    // twice, because the buffer RAM has no byte mask.
+    // write one is cut at the wrap point, and its two visits share a slot.
     whole = state.fixed || (!WrapSplit && in_line);
     span  = span_beats(state.offset, state.wrap, size);
     if (whole || (len <= span)) begin
@@ -124,6 +129,13 @@ module pdc_axi_port_split
       state.count = span;
       state.last  = 1'b0;
     end
+
+    // Revisit of the first line
+    if (in_line) begin
+      state.wraps_back = !state.last;
+    end else begin
+      state.wraps_back = (burst == BurstWrap) && (state.offset != '0);
+    end
     return state;
   endfunction
 
@@ -132,6 +144,7 @@ module pdc_axi_port_split
     logic         [7:0] span;
 
     next = state;
+    next.first = 1'b0;
     next.remaining = state.remaining - state.count - 8'd1;
     next.offset = state.offset & ~state.wrap;
     next.line[LineOffsetWidth-1:0] = (state.line[LineOffsetWidth-1:0] & ~state.line_wrap) |
@@ -208,16 +221,18 @@ module pdc_axi_port_split
   // Outputs
   // ===========================================================================
 
-  assign burst_ready_o  = !next_valid_q;
-  assign visit_valid_o  = cur_valid_q;
-  assign visit_line_o   = cur_q.line;
-  assign visit_offset_o = cur_q.offset;
-  assign visit_size_o   = cur_q.size;
-  assign visit_count_o  = cur_q.count;
-  assign visit_wrap_o   = cur_q.wrap;
-  assign visit_fixed_o  = cur_q.fixed;
-  assign visit_last_o   = cur_q.last;
-  assign visit_user_o   = cur_q.user;
+  assign burst_ready_o   = !next_valid_q;
+  assign visit_valid_o   = cur_valid_q;
+  assign visit_line_o    = cur_q.line;
+  assign visit_offset_o  = cur_q.offset;
+  assign visit_size_o    = cur_q.size;
+  assign visit_count_o   = cur_q.count;
+  assign visit_wrap_o    = cur_q.wrap;
+  assign visit_fixed_o   = cur_q.fixed;
+  assign visit_last_o    = cur_q.last;
+  assign visit_hold_o    = cur_q.first && cur_q.wraps_back;
+  assign visit_revisit_o = cur_q.last && cur_q.wraps_back;
+  assign visit_user_o    = cur_q.user;
 
   // ===========================================================================
   // Assertions
@@ -236,6 +251,8 @@ module pdc_axi_port_split
   `PDC_ASSERT(CountWithinRemaining, cur_valid_q |-> cur_q.count <= cur_q.remaining)
   `PDC_ASSERT(LastMatchesCount, cur_valid_q |-> cur_q.last == (cur_q.count == cur_q.remaining))
   `PDC_ASSERT(VisitStaysInLine, cur_valid_q && visit_unwrapped |-> visit_end_byte < 9'(LineBytes))
+  `PDC_ASSERT(RevisitNotFirst, cur_valid_q && cur_q.wraps_back |-> !(cur_q.first && cur_q.last))
   `PDC_COVER(WaitingBurstUsed, next_valid_q && cur_done)
+  `PDC_COVER(RevisitingBurst, pop && cur_q.last && cur_q.wraps_back)
 
 endmodule

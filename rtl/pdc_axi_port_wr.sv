@@ -154,31 +154,35 @@ module pdc_axi_port_wr
   logic [LineOffsetWidth-1:0] visit_wrap;
   logic                       visit_fixed;
   logic                       visit_last;
+  logic                       visit_hold;
+  logic                       visit_revisit;
   logic [      RespWidth-1:0] visit_resp;
 
   pdc_axi_port_split #(
       .UserWidth(RespWidth),
       .WrapSplit(1'b1)
   ) u_split (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .burst_ready_o (split_ready),
-      .burst_push_i  (aw_push),
-      .burst_addr_i  (awaddr_i),
-      .burst_len_i   (awlen_i),
-      .burst_size_i  (awsize_i),
-      .burst_type_i  (awburst_i),
-      .burst_user_i  (resp_tail_q),
-      .visit_valid_o (visit_valid),
-      .visit_ready_i (visit_ready),
-      .visit_line_o  (visit_line),
-      .visit_offset_o(visit_offset),
-      .visit_size_o  (visit_size),
-      .visit_count_o (visit_count),
-      .visit_wrap_o  (visit_wrap),
-      .visit_fixed_o (visit_fixed),
-      .visit_last_o  (visit_last),
-      .visit_user_o  (visit_resp)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .burst_ready_o  (split_ready),
+      .burst_push_i   (aw_push),
+      .burst_addr_i   (awaddr_i),
+      .burst_len_i    (awlen_i),
+      .burst_size_i   (awsize_i),
+      .burst_type_i   (awburst_i),
+      .burst_user_i   (resp_tail_q),
+      .visit_valid_o  (visit_valid),
+      .visit_ready_i  (visit_ready),
+      .visit_line_o   (visit_line),
+      .visit_offset_o (visit_offset),
+      .visit_size_o   (visit_size),
+      .visit_count_o  (visit_count),
+      .visit_wrap_o   (visit_wrap),
+      .visit_fixed_o  (visit_fixed),
+      .visit_last_o   (visit_last),
+      .visit_hold_o   (visit_hold),
+      .visit_revisit_o(visit_revisit),
+      .visit_user_o   (visit_resp)
   );
 
   logic                pick_valid;
@@ -188,7 +192,7 @@ module pdc_axi_port_wr
 
   logic [SlotBits-1:0] done_slot;
 
-  assign slot_take = visit_ready && !visit_fixed;
+  assign slot_take = visit_ready && !visit_fixed && !visit_revisit;
   assign done_slot = wbuf_done_slot_i[SlotBits-1:0];
 
   pdc_axi_port_slots #(
@@ -215,6 +219,10 @@ module pdc_axi_port_wr
   logic  [                2:0] v_size_q;
   logic                        v_fixed_q;
   logic                        v_last_q;
+  logic                        v_hold_q;
+  logic  [       SlotBits-1:0] hold_slot_q;
+  logic                        v_revisit_q;
+  logic                        v_first_q;
   logic  [      RespWidth-1:0] v_resp_q;
 
   logic                        wq_full;
@@ -232,7 +240,8 @@ module pdc_axi_port_wr
   assign wready_o = enable_i && v_active_q && (v_fixed_q || wq_room);
   assign w_fire = wvalid_i && wready_o;
   assign v_finish = w_fire && (v_count_q == '0);
-  assign visit_ready = visit_valid && (visit_fixed || pick_valid) && (!v_active_q || v_finish);
+  assign visit_ready = visit_valid && (visit_fixed || visit_revisit || pick_valid) &&
+      (!v_active_q || v_finish);
 
   assign v_beat = v_offset_q[LineOffsetWidth-1:LaneBits];
   assign step_offset = {1'b0, v_offset_q} + (7'd1 << v_size_q);
@@ -260,30 +269,81 @@ module pdc_axi_port_wr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      v_active_q <= 1'b0;
-      v_slot_q   <= '0;
-      v_line_q   <= '0;
-      v_offset_q <= '0;
-      v_count_q  <= '0;
-      v_size_q   <= '0;
-      v_fixed_q  <= 1'b0;
-      v_last_q   <= 1'b0;
-      v_resp_q   <= '0;
+      v_active_q  <= 1'b0;
+      v_slot_q    <= '0;
+      v_line_q    <= '0;
+      v_offset_q  <= '0;
+      v_count_q   <= '0;
+      v_size_q    <= '0;
+      v_fixed_q   <= 1'b0;
+      v_last_q    <= 1'b0;
+      v_hold_q    <= 1'b0;
+      v_revisit_q <= 1'b0;
+      v_first_q   <= 1'b0;
+      v_resp_q    <= '0;
     end else if (visit_ready) begin
-      v_active_q <= 1'b1;
-      v_slot_q   <= pick_slot;
-      v_line_q   <= visit_line;
-      v_offset_q <= visit_offset;
-      v_count_q  <= visit_count;
-      v_size_q   <= visit_size;
-      v_fixed_q  <= visit_fixed;
-      v_last_q   <= visit_last;
-      v_resp_q   <= visit_resp;
+      v_active_q  <= 1'b1;
+      v_slot_q    <= visit_revisit ? hold_slot_q : pick_slot;
+      v_line_q    <= visit_line;
+      v_offset_q  <= visit_offset;
+      v_count_q   <= visit_count;
+      v_size_q    <= visit_size;
+      v_fixed_q   <= visit_fixed;
+      v_last_q    <= visit_last;
+      v_hold_q    <= visit_hold;
+      v_revisit_q <= visit_revisit;
+      v_first_q   <= 1'b1;
+      v_resp_q    <= visit_resp;
     end else if (v_finish) begin
       v_active_q <= 1'b0;
     end else if (w_fire) begin
       v_offset_q <= step_offset[LineOffsetWidth-1:0];
       v_count_q  <= v_count_q - 8'd1;
+      if (beat_close) begin
+        v_first_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Held first line of a WRAP that returns to it
+  // ===========================================================================
+
+  // The first line keeps its slot and sends no request until the last visit
+  // completes it. When the burst started inside a memory beat, that beat is
+  // written by both visits, so the last one merges the bytes of the first
+  // (held in hold_data_q) because the buffer RAM has no byte enables.
+  logic [ LaneBits-1:0] hold_lane_q;
+  logic [DataWidth-1:0] hold_data_q;
+  logic                 shared_beat;
+  logic [DataWidth-1:0] beat_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_slot_q <= '0;
+      hold_lane_q <= '0;
+    end else if (visit_ready && visit_hold) begin
+      hold_slot_q <= pick_slot;
+      hold_lane_q <= visit_offset[LaneBits-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_fire && beat_close && v_hold_q && v_first_q) begin
+      hold_data_q <= asm_d;
+    end
+  end
+
+  assign shared_beat = v_revisit_q && (v_count_q == '0) && (hold_lane_q != '0);
+
+  always_comb begin
+    beat_data = asm_d;
+    if (shared_beat) begin
+      for (int unsigned lane = 0; lane < StrbWidth; lane++) begin
+        if (lane >= 32'(hold_lane_q)) begin
+          beat_data[lane*8+:8] = hold_data_q[lane*8+:8];
+        end
+      end
     end
   end
 
@@ -320,7 +380,7 @@ module pdc_axi_port_wr
   // ===========================================================================
 
   localparam int unsigned WqWidth = DataWidth + SlotBits + BeatBits + 1 + LineAddrWidth +
-      RespWidth + 1;
+      RespWidth + 2;
 
   logic                      wq_push;
   logic                      wq_pop;
@@ -334,6 +394,7 @@ module pdc_axi_port_wr
   logic  [LineAddrWidth-1:0] head_line;
   logic  [    RespWidth-1:0] head_resp;
   logic                      head_last;
+  logic                      head_hold;
   logic                      head_conflict;
 
   assign wq_room = wq_count < 2'd2;
@@ -343,18 +404,21 @@ module pdc_axi_port_wr
       .Width(WqWidth),
       .Depth(2)
   ) u_wq (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (wq_push),
-      .data_i ({asm_d, v_slot_q, v_beat, v_count_q == '0, v_line_q, v_resp_q, v_last_q}),
-      .pop_i  (wq_pop),
-      .data_o (wq_head),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(wq_push),
+      .data_i({
+        beat_data, v_slot_q, v_beat, v_count_q == '0, v_line_q, v_resp_q, v_last_q, v_hold_q
+      }),
+      .pop_i(wq_pop),
+      .data_o(wq_head),
       .empty_o(wq_empty),
-      .full_o (wq_full),
+      .full_o(wq_full),
       .count_o(wq_count)
   );
 
-  assign {head_data, head_slot, head_beat, head_end, head_line, head_resp, head_last} = wq_head;
+  assign {head_data, head_slot, head_beat, head_end, head_line, head_resp, head_last, head_hold} =
+      wq_head;
 
   // The datapath read wins the bank, so the queued write waits a clock.
   assign head_conflict = wbuf_rd_en_i && (wbuf_rd_beat_i[0] == head_beat[0]);
@@ -382,7 +446,7 @@ module pdc_axi_port_wr
   ) u_req (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (wq_pop && head_end),
+      .push_i (wq_pop && head_end && !head_hold),
       .data_i ({head_line, head_slot, head_resp, head_last}),
       .pop_i  (req_fire),
       .data_o (req_head),
@@ -511,6 +575,11 @@ module pdc_axi_port_wr
   `PDC_COVER(PartialLine, req_fire && (wr_req_o.partial != '0))
   `PDC_COVER(NarrowAssembly, w_fire && !beat_close)
   `PDC_COVER(WriteWaitsForFetch, !wq_empty && head_conflict)
+  `PDC_ASSERT(HoldNotLast, visit_valid && visit_hold |-> !visit_last)
+  `PDC_ASSERT(RevisitLast, visit_valid && visit_revisit |-> visit_last)
+  `PDC_ASSERT(RevisitSameLine, w_fire && v_revisit_q |-> !queued_q[v_slot_q])
   `PDC_COVER(FixedWrite, fixed_done)
+  `PDC_COVER(RevisitWrite, v_finish && v_revisit_q)
+  `PDC_COVER(SharedBeatMerge, wq_push && shared_beat)
 
 endmodule

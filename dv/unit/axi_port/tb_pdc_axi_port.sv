@@ -227,6 +227,18 @@ module tb_pdc_axi_port;
     function bit visit_end(input int beat);
       return (beat == len) || ((beat_addr[beat+1] >> 6) != (beat_addr[beat] >> 6));
     endfunction
+
+    // A WRAP returns to its first line, so that line is requested once
+    function bit line_returns(input int beat);
+      return (beat != len) && ((beat_addr[beat] >> 6) == (beat_addr[len] >> 6));
+    endfunction
+
+    function int distinct_lines();
+      bit seen[longint];
+      if (kind == 0) return 0;
+      foreach (beat_addr[beat]) seen[beat_addr[beat]>>6] = 1;
+      return seen.num();
+    endfunction
   endclass
 
   burst_c aw_list [$];
@@ -464,7 +476,7 @@ module tb_pdc_axi_port;
           last_rid       = id;
           last_visit_end = burst.visit_end(beat);
           last_open      = (beat != burst.len);
-          if (burst.kind != 0 && burst.visit_end(beat)) lines_out--;
+          if (burst.kind != 0 && burst.visit_end(beat) && !burst.line_returns(beat)) lines_out--;
           burst.next_beat++;
           if (beat == burst.len) begin
             void'(r_expect[id].pop_front());
@@ -838,6 +850,52 @@ module tb_pdc_axi_port;
     read_back(bursts, 7);
     wait_idle("wrap read-back");
     finish_case("WRAP lengths and sizes", start_errors);
+
+    // WRAP bursts that return to their first line, from every start inside
+    // a memory beat, write and read each distinct line exactly once
+    start_errors = errors;
+    set_rates(80, 70);
+    bursts.delete();
+    begin
+      automatic int expected_wr = wr_lines;
+      automatic int expected_rd = rd_lines;
+      for (int size = 0; size <= MaxSize; size++) begin
+        int lens[4] = '{1, 3, 7, 15};
+        foreach (lens[index]) begin
+          automatic longint bytes = longint'(1) << size;
+          automatic longint span = longint'(lens[index] + 1) << size;
+          automatic longint start = Base + 40960 + ((size * 4 + index) * 1024);
+          for (int step = 1; step < 4; step++) begin
+            automatic longint offset = (span * step / 4) & ~(bytes - 1);
+            automatic burst_c burst;
+            if (offset == 0) offset = bytes;
+            if (offset >= span) continue;
+            burst = make_burst(1, step, 2, size, lens[index], start + 256 * step + offset);
+            queue_write(burst, step == 2);
+            expected_wr += burst.distinct_lines();
+            bursts.push_back(burst);
+          end
+        end
+      end
+      wait_idle("returning wrap writes");
+      if (wr_lines != expected_wr)
+        fail($sformatf("%0d write line requests, expected %0d", wr_lines, expected_wr));
+      foreach (bursts[index]) begin
+        automatic
+        burst_c
+        burst = make_burst(
+            0, index % 5, 2, bursts[index].size, bursts[index].len, bursts[index].addr
+        );
+        queue_read(burst);
+        expected_rd += burst.distinct_lines();
+      end
+      wait_idle("returning wrap reads");
+      if (rd_lines != expected_rd)
+        fail($sformatf("%0d read line requests, expected %0d", rd_lines, expected_rd));
+      read_back(bursts, 4);
+      wait_idle("returning wrap read-back");
+    end
+    finish_case("WRAP returning to its first line", start_errors);
 
     // FIXED bursts: SLVERR, no memory change
     start_errors = errors;

@@ -514,6 +514,15 @@ module tb_pdc_csr;
     // Index 7 is not a mode register of the image
     expect_write("PDC_MRS_CMD", go | 7, 1'b1);
 
+    // Index 6 is the last one that is
+    expect_write("PDC_MRS_CMD", go | 6, 1'b0);
+    @(negedge clk_i);
+    maint_status.mrs_done       = 1'b1;
+    maint_status.mrs_done_index = 3'd6;
+    @(negedge clk_i);
+    maint_status.mrs_done = 1'b0;
+    clear_errors();
+
     // GO pulses mrs_req once
     fork
       expect_write("PDC_MRS_CMD", go | 5, 1'b0);

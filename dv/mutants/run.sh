@@ -43,7 +43,7 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
 
   log=$copy/run.log
   timeout "$limit" make -C "$copy" --no-print-directory PDC_ROOT="$copy" \
-    BUILD_DIR="$copy/build" "$test" >"$log" 2>&1
+    BUILD_DIR="$copy/build" "$test" >"$log" 2>&1 </dev/null
   status=$?
   # Compile errors from Verilator or the C++ compiler, not a failing run
   if grep -q -E '%Error: Exiting due to|\.(cpp|h):[0-9]+:[0-9]+: error:' "$log"; then

@@ -968,7 +968,7 @@ static rule of section 11.1.
      - ZQCS_INTERVAL
      - static
      - 128
-     - 7:0 refreshes per ZQCS, 0 disables ZQCS
+     - 7:0 refreshes per ZQCS; 0 counts as 1
    * - 0x0D0
      - DFI_WRLAT
      - static

@@ -19,6 +19,7 @@ TB_SOURCES := $(TB_DIR)/pdc_dram_cfg_pkg.sv \
               $(TB_DIR)/pdc_tb_env.sv \
               $(TB_DIR)/pdc_tb_tests.sv \
               $(TB_DIR)/pdc_tb_tests_sys.sv \
+              $(TB_DIR)/pdc_tb_sys_probe.sv \
               $(TB_DIR)/tb_top.sv
 TB_C_SOURCES := $(TB_DIR)/pdc_sw.c
 TB_RTL_DEPS  := $(wildcard rtl/*.sv rtl/*.svh rtl/lib/*.sv) rtl/pdc.f sw/pdc_regs.h
@@ -54,3 +55,10 @@ TOP_TEST_TARGETS += test-top
 test-top:
 	@BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" TB_TIMEOUT=$(TB_TIMEOUT) \
 	  bash dv/tests/run_top.sh $(TB_TEST_LIST) $(TB_KNOWN_LIST)
+
+.PHONY: test-sys
+TOP_TEST_TARGETS += test-sys
+
+test-sys:
+	@BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" TB_TIMEOUT=$(TB_TIMEOUT) \
+	  bash dv/tests/run_top.sh dv/tests/sys_tests.txt $(TB_KNOWN_LIST)

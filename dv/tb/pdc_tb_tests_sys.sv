@@ -17,20 +17,20 @@ package pdc_tb_sys_tests_pkg;
     longint unsigned rddata_cycle;
   } last_beat_t;
 
-  last_beat_t      last_beats              [$];
+  last_beat_t last_beats[$];
   longint unsigned last_rddata_valid_cycle;
   longint unsigned phy_busy_clocks;
   longint unsigned phy_memory_clocks;
-  int unsigned     r_handshakes            [MaxPorts];
-  int unsigned     b_handshakes            [MaxPorts];
-  int unsigned     a_handshakes            [MaxPorts];
+  int unsigned r_handshakes[MaxPorts];
+  int unsigned b_handshakes[MaxPorts];
+  int unsigned a_handshakes[MaxPorts];
   longint unsigned first_ready_cycle;
 
   // Write DBI encoding seen on the DFI while check_write_dbi is set
-  bit              check_write_dbi;
-  int unsigned     write_data_delay;
-  int unsigned     dbi_bytes;
-  int unsigned     dbi_errors;
+  bit check_write_dbi;
+  int unsigned write_data_delay;
+  int unsigned dbi_bytes;
+  int unsigned dbi_errors;
 
   // ===========================================================================
   // Shared steps
@@ -39,7 +39,7 @@ package pdc_tb_sys_tests_pkg;
   class pdc_tb_sys_test extends pdc_tb_test;
     pdc_tb_traffic   traffic;
     bit              traffic_on;
-    int unsigned     write_pct     = 50;
+    int unsigned     write_pct       = 50;
     longint unsigned init_early;
     longint unsigned init_late;
     int unsigned     refresh_period;
@@ -54,8 +54,8 @@ package pdc_tb_sys_tests_pkg;
 
     // INIT_DONE is set somewhere in init_early..init_late
     task start_up(bit refresh = 1, bit zqcs = 1);
-      bit [31:0]       status;
-      longint unsigned started;
+      bit              [31:0] status;
+      longint unsigned        started;
 
       env.reset();
       env.program_registers(1);
@@ -68,8 +68,8 @@ package pdc_tb_sys_tests_pkg;
         if (status & pdc_sw_status_init_done()) break;
         init_early = cycle;
         if (cycle - started > env.init_limit) begin
-          env.fail($sformatf("STATUS.INIT_DONE not set %0d clocks after CTRL.START",
-                             env.init_limit));
+          env.fail($sformatf("STATUS.INIT_DONE not set %0d clocks after CTRL.START", env.init_limit
+                   ));
           return;
         end
       end
@@ -92,8 +92,8 @@ package pdc_tb_sys_tests_pkg;
     endfunction
 
     // Column counts lines within the row, above the burst index
-    function longint unsigned compose(int unsigned rank, int unsigned bank_group,
-                                      int unsigned bank, int unsigned row, int unsigned column);
+    function longint unsigned compose(int unsigned rank, int unsigned bank_group, int unsigned bank,
+                                      int unsigned row, int unsigned column);
       int unsigned     burst_bits = $clog2(LineBytes / build.dq_width);
       int unsigned     column_bits = 7 - burst_bits;
       int unsigned     group_bits = (build.device_width == 8) ? 2 : 1;
@@ -201,12 +201,9 @@ package pdc_tb_sys_tests_pkg;
       return 2 * record.cycle + record.phase;
     endfunction
 
-    function int unsigned count_commands(dfi_cmd_e cmd, longint unsigned from = 0,
-                                         longint unsigned last = '1);
+    function int unsigned count_commands(dfi_cmd_e cmd);
       int unsigned count = 0;
-      foreach (dfi_log[i]) begin
-        if (dfi_log[i].cmd == cmd && dfi_log[i].cycle >= from && dfi_log[i].cycle <= last) count++;
-      end
+      foreach (dfi_log[i]) if (dfi_log[i].cmd == cmd) count++;
       return count;
     endfunction
 
@@ -217,7 +214,7 @@ package pdc_tb_sys_tests_pkg;
     endfunction
 
     // Largest debt and largest lead of one rank up to clock last. Each bound
-    // takes the INIT_DONE estimate that favours the design.
+    // takes the INIT_DONE estimate that favors the design.
     function void refresh_extremes(int unsigned rank, longint unsigned last, output longint debt,
                                    output longint ahead, output int unsigned refreshes);
       longint unsigned times[$];
@@ -235,11 +232,6 @@ package pdc_tb_sys_tests_pkg;
         if (owed_then > debt) debt = owed_then;
         if (lead_then > ahead) ahead = lead_then;
       end
-    endfunction
-
-    function string percent(longint unsigned part, longint unsigned whole);
-      if (whole == 0) return "0.0";
-      return $sformatf("%0.1f", 100.0 * real'(part) / real'(whole));
     endfunction
   endclass
 
@@ -261,8 +253,8 @@ package pdc_tb_sys_tests_pkg;
 
     // One read alone on the channel, so the next ACT and the last DFI beat
     // before RLAST belong to it
-    task idle_read(int unsigned port, int unsigned rank, int unsigned bank_group,
-                   int unsigned bank, int unsigned row, int unsigned column);
+    task idle_read(int unsigned port, int unsigned rank, int unsigned bank_group, int unsigned bank,
+                   int unsigned row, int unsigned column);
       pdc_tb_txn       txn = line_txn(0, port, compose(rank, bank_group, bank, row, column));
       int unsigned     first = dfi_log.size();
       bit              found = 0;
@@ -337,7 +329,9 @@ package pdc_tb_sys_tests_pkg;
         for (int r = 0; r < build.ranks; r++) begin
           for (int g = 0; g < bank_groups(); g++) begin
             for (int b = 0; b < 4; b++) begin
-              longint unsigned addr = compose(r, g, b, 16 * round + 4 * g + b + 1, 3 * round + index);
+              longint unsigned addr = compose(
+                  r, g, b, 16 * round + 4 * g + b + 1, 3 * round + index
+              );
               env.axi[port_of(index)].send(line_txn(1, port_of(index), addr));
               index++;
             end
@@ -348,9 +342,7 @@ package pdc_tb_sys_tests_pkg;
     endtask
 
     virtual task run();
-      int unsigned     rounds = 3;
-      longint unsigned beat_max_off;
-      longint unsigned beat_max_on;
+      int unsigned rounds = 3;
 
       // Refresh stays off so that no maintenance window meets a measured read
       start_up(0, 0);
@@ -363,10 +355,11 @@ package pdc_tb_sys_tests_pkg;
       // Read DBI off
       beat_min = '1;
       for (int round = 0; round < rounds; round++) bank_round(round);
-      beat_max_off = beat_max;
-      $display("target1: last_beat_to_rvalid max %0d clocks (limit 1), min %0d, %0d reads, read DBI off",
-               beat_max, beat_min, beat_count);
-      if (beat_max > 1) tb_error($sformatf("last read beat to RVALID %0d clocks, limit 1", beat_max));
+      $display(
+          "target1: last_beat_to_rvalid max %0d clocks (limit 1), min %0d, %0d reads, read DBI off",
+          beat_max, beat_min, beat_count);
+      if (beat_max > 1)
+        tb_error($sformatf("last read beat to RVALID %0d clocks, limit 1", beat_max));
 
       // Read DBI on
       mode_register_write(5, pdc_sw_mr5_dm() | pdc_sw_mr5_rd_dbi());
@@ -375,9 +368,9 @@ package pdc_tb_sys_tests_pkg;
       beat_min   = '1;
       beat_count = 0;
       for (int round = rounds; round < 2 * rounds; round++) bank_round(round);
-      beat_max_on = beat_max;
-      $display("target1: last_beat_to_rvalid max %0d clocks (limit 2), min %0d, %0d reads, read DBI on",
-               beat_max, beat_min, beat_count);
+      $display(
+          "target1: last_beat_to_rvalid max %0d clocks (limit 2), min %0d, %0d reads, read DBI on",
+          beat_max, beat_min, beat_count);
       if (beat_max > 2)
         tb_error($sformatf("last read beat to RVALID %0d clocks with read DBI, limit 2", beat_max));
 
@@ -439,10 +432,16 @@ package pdc_tb_sys_tests_pkg;
       refresh_start = dfi_counts[DfiRef];
       start         = cycle;
       wait_clocks(window);
-      busy      = 100.0 * real'(phy_busy_clocks - busy_start) / real'(phy_memory_clocks - clocks_start);
+      busy = 100.0 * real'(phy_busy_clocks - busy_start) / real'(phy_memory_clocks - clocks_start);
       refreshes = dfi_counts[DfiRef] - refresh_start;
-      tb_info($sformatf("map %0d: window %0d clocks from %0d, %0d refreshes, %0d lines issued",
-                        mode, window, start, refreshes, next_line));
+      tb_info($sformatf(
+              "map %0d: window %0d clocks from %0d, %0d refreshes, %0d lines issued",
+              mode,
+              window,
+              start,
+              refreshes,
+              next_line
+              ));
       stop_traffic();
     endtask
 
@@ -470,20 +469,44 @@ package pdc_tb_sys_tests_pkg;
   class test_target2 extends pdc_tb_sys_test;
     localparam int unsigned Bound = 577;
 
-    function new(pdc_tb_env env);
+    bit merge;
+
+    function new(pdc_tb_env env, bit merge = 0);
       super.new(env);
+      this.merge = merge;
     endfunction
 
-    // Port 0 reads single lines, half of them on the other ports' hot lines
+    // Port 0 reads single lines: on the other ports' hot lines, in their
+    // window, or in a hot line's bank on another row
     virtual function pdc_tb_txn next_txn(int unsigned port);
+      longint unsigned hot = traffic.hot_lines[$urandom_range(0, traffic.hot_lines.size()-1)];
       longint unsigned addr;
+      dram_location_t  location;
+      int unsigned     draw = $urandom_range(99);
+
       if (port != 0) return traffic.make($urandom_range(99) < write_pct);
-      if ($urandom_range(1)) addr = traffic.hot_lines[$urandom_range(0, traffic.hot_lines.size()-1)];
-      else addr = ({$urandom, $urandom} % traffic.window) & ~longint'(LineBytes - 1);
+      if (draw < 40) begin
+        addr = hot;
+      end else if (draw < 70) begin
+        addr = ({$urandom, $urandom} % traffic.window) & ~longint'(LineBytes - 1);
+      end else begin
+        location = map_address(hot);
+        addr = compose(
+            location.rank,
+            location.bank_group,
+            location.bank,
+            $urandom_range(
+                4, 255
+            ),
+            $urandom_range(
+                0, 127)
+        );
+      end
       return line_txn(0, 0, addr, $urandom_range(0, 3));
     endfunction
 
     virtual task run();
+      string                  label;
       bit              [31:0] lat_max;
       bit              [31:0] count;
       longint unsigned        started;
@@ -491,17 +514,22 @@ package pdc_tb_sys_tests_pkg;
       int unsigned            refresh_start;
       int unsigned            refreshes;
 
-      // The README bound takes the PHY's first beat 10 memory clocks after the
-      // read enable. read_delay 3 puts it there: DRAM data at RL = 15 plus
-      // 2 + 6 memory clocks of the model, against trddata_en = 13.
+      // The real-time bound assumes the PHY's first beat 10 memory clocks after
+      // the read enable. read_delay 3 puts it there, as DRAM data at RL = 15
+      // plus 2 + 6 memory clocks of the model, against trddata_en = 13.
       pdc_dram_cfg_pkg::cfg.read_delay       = 3;
       pdc_dram_cfg_pkg::cfg.read_gap_percent = 0;
       start_up(1, 1);
+      if (merge) begin
+        mode_register_write(5, pdc_sw_mr5_wr_dbi());
+        expect_mode(32'h2);
+      end
 
-      traffic               = new_traffic();
-      traffic.hot_pct       = 50;
-      traffic.wrap_pct      = 0;
-      write_pct             = 50;
+      traffic          = new_traffic();
+      traffic.hot_pct  = 50;
+      traffic.wrap_pct = 0;
+      write_pct        = 50;
+      if (merge) traffic.partial_pct = 40;
       set_backpressure(0, 0);
       env.axi[0].max_reads  = 4;
       env.axi[0].max_writes = 0;
@@ -518,11 +546,13 @@ package pdc_tb_sys_tests_pkg;
       refreshes = dfi_counts[DfiRef] - refresh_start;
       stop_traffic();
 
+      label = merge ? string'("target2_rmw") : string'("target2");
       env.reg_read("PORT0_RD_LAT_MAX", lat_max);
       env.reg_read("PORT0_RD_COUNT", count);
-      $display("target2: rt_read_latency max %0d clocks (limit %0d), PORT_RD_LAT_MAX %0d, %0d reads, %0d refreshes, %0d clocks",
-               env.scoreboard.stats[0].latency_max, Bound, lat_max,
-               env.scoreboard.stats[0].count, refreshes, cycle - started);
+      $display(
+          "%s: rt_read_latency max %0d clocks (limit %0d), PORT_RD_LAT_MAX %0d, %0d reads, %0d refreshes, %0d clocks",
+          label, env.scoreboard.stats[0].latency_max, Bound, lat_max,
+          env.scoreboard.stats[0].count, refreshes, cycle - started);
       if (env.scoreboard.stats[0].latency_max > Bound || lat_max > Bound)
         tb_error($sformatf("real-time read latency above the bound of %0d clocks", Bound));
       if (lat_max != env.scoreboard.stats[0].latency_max || count != env.scoreboard.stats[0].count)
@@ -548,7 +578,7 @@ package pdc_tb_sys_tests_pkg;
     endfunction
 
     virtual task run();
-      longint unsigned lines      [$];
+      longint unsigned lines        [$];
       int unsigned     partials = 0;
       int unsigned     reads = 0;
       int unsigned     reads_before;
@@ -583,8 +613,9 @@ package pdc_tb_sys_tests_pkg;
       reads += lines.size();
 
       check_write_dbi = 0;
-      $display("partial_race: %0d partial lines, %0d line reads, %0d DFI READs, write DBI %0d of %0d bytes wrong",
-               partials, reads, dfi_counts[DfiRd] - reads_before, dbi_errors, dbi_bytes);
+      $display(
+          "partial_race: %0d partial lines, %0d line reads, %0d DFI READs, write DBI %0d of %0d bytes wrong",
+          partials, reads, dfi_counts[DfiRd] - reads_before, dbi_errors, dbi_bytes);
       if (dbi_bytes == 0) tb_error("no write data seen with write DBI on");
       if (dfi_counts[DfiRd] - reads_before < (partials + reads) * (LineBytes / build.dq_width))
         tb_error("fewer DFI READs than line reads plus merge reads of partial bursts");
@@ -603,14 +634,29 @@ package pdc_tb_sys_tests_pkg;
     virtual function pdc_tb_txn next_txn(int unsigned port);
       pdc_tb_txn txn;
       if (port == 0) return line_txn(0, 0, rt_addr + LineBytes * $urandom_range(0, 7), 0);
-      txn = line_txn(1, port, compose(0, $urandom_range(0, bank_groups() - 1), $urandom_range(1, 3),
-                                      $urandom_range(0, 3), $urandom_range(0, 127)));
+      txn = line_txn(
+          1,
+          port,
+          compose(
+              0,
+              $urandom_range(
+                  0, bank_groups() - 1
+              ),
+              $urandom_range(
+                  1, 3
+              ),
+              $urandom_range(
+                  0, 3
+              ),
+              $urandom_range(
+                  0, 127))
+      );
       if ($urandom_range(3) == 0) fill_data(txn, 1);
       return txn;
     endfunction
 
     virtual task run();
-      bit          open_bank[int unsigned];
+      bit          open_bank         [int unsigned];
       dfi_cmd_e    last_cas = DfiRef;
       int unsigned rt_bank;
       int unsigned hits = 0;
@@ -637,22 +683,26 @@ package pdc_tb_sys_tests_pkg;
         dfi_record_t record = dfi_log[i];
         int unsigned bank = record.rank * 16 + record.bank_group * 4 + record.bank;
         case (record.cmd)
-          DfiAct: open_bank[bank] = 1;
-          DfiPre: open_bank[bank] = 0;
+          DfiAct:       open_bank[bank] = 1;
+          DfiPre:       open_bank[bank] = 0;
           DfiWr, DfiRd: last_cas = record.cmd;
           DfiPrea: begin
             if (i + 1 < dfi_log.size() && dfi_log[i+1].cmd == DfiRef && last_cas == DfiWr &&
-                open_bank.exists(rt_bank) && open_bank[rt_bank])
+                open_bank.exists(
+                    rt_bank
+                ) && open_bank[rt_bank])
               hits++;
             open_bank.delete();
           end
-          DfiRef: refreshes++;
-          default: ;
+          DfiRef:       refreshes++;
+          default:      ;
         endcase
       end
-      $display("refresh_drain: %0d of %0d refreshes met an open real-time row during writes, rt max latency %0d clocks",
-               hits, refreshes, env.scoreboard.stats[0].latency_max);
-      if (hits == 0) tb_error("no refresh fell due during a write drain with the real-time row open");
+      $display(
+          "refresh_drain: %0d of %0d refreshes met an open real-time row during writes, rt max latency %0d clocks",
+          hits, refreshes, env.scoreboard.stats[0].latency_max);
+      if (hits == 0)
+        tb_error("no refresh fell due during a write drain with the real-time row open");
     endtask
   endclass
 
@@ -663,10 +713,11 @@ package pdc_tb_sys_tests_pkg;
     endfunction
 
     virtual function pdc_tb_txn next_txn(int unsigned port);
-      longint unsigned addr = compose(0, 0, $urandom_range(0, 3), $urandom_range(0, 7),
-                                      $urandom_range(0, 127));
-      bit              write = $urandom_range(99) < write_pct;
-      pdc_tb_txn       txn = line_txn(write, port, addr, $urandom_range(0, 3));
+      longint unsigned addr = compose(
+          0, 0, $urandom_range(0, 3), $urandom_range(0, 7), $urandom_range(0, 127)
+      );
+      bit write = $urandom_range(99) < write_pct;
+      pdc_tb_txn txn = line_txn(write, port, addr, $urandom_range(0, 3));
 
       // Narrow beats inside the line now and then
       if ($urandom_range(3) == 0) begin
@@ -709,11 +760,11 @@ package pdc_tb_sys_tests_pkg;
       bit [31:0] image_off = pdc_sw_mr5_dm();
 
       start_up(1, 1);
-      traffic           = new_traffic();
-      traffic.wrap_pct  = 0;
-      traffic.long_pct  = 5;
-      traffic.hot_pct   = 40;
-      write_pct         = 40;
+      traffic          = new_traffic();
+      traffic.wrap_pct = 0;
+      traffic.long_pct = 5;
+      traffic.hot_pct  = 40;
+      write_pct        = 40;
       set_backpressure(5, 5);
       start_traffic((1 << build.ports) - 1, 10);
 
@@ -725,8 +776,8 @@ package pdc_tb_sys_tests_pkg;
       end
       wait_clocks(800);
       stop_traffic();
-      $display("rd_dbi_switch: 4 switches, %0d READs, %0d bursts checked",
-               count_commands(DfiRd), env.scoreboard.checked_bursts);
+      $display("rd_dbi_switch: 4 switches, %0d READs, %0d bursts checked", count_commands(DfiRd),
+               env.scoreboard.checked_bursts);
     endtask
   endclass
 
@@ -743,8 +794,7 @@ package pdc_tb_sys_tests_pkg;
           while (first_ready_cycle == '1) begin
             @(negedge env.sys.clk);
             #2ps;
-            if (env.axi[port].vif.arready || env.axi[port].vif.awready ||
-                env.axi[port].vif.wready)
+            if (env.axi[port].vif.arready || env.axi[port].vif.awready || env.axi[port].vif.wready)
               first_ready_cycle = cycle;
           end
         end
@@ -754,17 +804,16 @@ package pdc_tb_sys_tests_pkg;
     virtual task run();
       start_up(1, 1);
       for (int round = 0; round < 3; round++) begin
-        int unsigned     port = port_of(round);
-        int unsigned     reads_logged;
-        pdc_tb_txn       held_read;
-        pdc_tb_txn       held_write;
-        bit       [31:0] id;
-        bit       [31:0] err;
-        bit              slverr;
-        longint unsigned not_done;
-        longint unsigned started;
-        bit       [31:0] status;
-        longint unsigned zqcl_cycle = 0;
+        int unsigned            port = port_of(round);
+        int unsigned            reads_logged;
+        pdc_tb_txn              held_read;
+        pdc_tb_txn              held_write;
+        bit              [31:0] id;
+        bit              [31:0] err;
+        bit                     slverr;
+        longint unsigned        not_done;
+        longint unsigned        started;
+        bit              [31:0] status;
 
         for (int i = 0; i < 8; i++) env.axi[port_of(i)].send(line_txn(1, port_of(i), 64'h40 * i));
         env.drain();
@@ -774,8 +823,11 @@ package pdc_tb_sys_tests_pkg;
         for (int i = 0; i < 8; i++) env.axi[port_of(i)].send(line_txn(0, port_of(i), 64'h40 * i));
         while (dfi_counts[DfiRd] == reads_logged) @(negedge env.sys.clk);
         wait_clocks($urandom_range(0, 12));
-        tb_info($sformatf("reset with %0d transactions pending, last read data at %0d",
-                          env.pending(), last_rddata_valid_cycle));
+        tb_info($sformatf(
+                "reset with %0d transactions pending, last read data at %0d",
+                env.pending(),
+                last_rddata_valid_cycle
+                ));
         if (env.pending() == 0) tb_error("no read in flight at the reset");
         env.reset($urandom_range(1, 4));
 
@@ -783,19 +835,20 @@ package pdc_tb_sys_tests_pkg;
         held_read  = line_txn(0, port, 64'h1_0040, 2);
         held_write = line_txn(1, port_of(round + 1), 64'h1_0080, 3);
         env.axi[port].send(held_read);
-        env.axi[port_of(round + 1)].send(held_write);
+        env.axi[port_of(round+1)].send(held_write);
         watch_ready(port);
         fork
           begin
             @(negedge env.sys.clk);
             #2ps;
-            if (!env.axi[port].vif.arvalid) tb_error("AR not presented in the first clock after reset");
+            if (!env.axi[port].vif.arvalid)
+              tb_error("AR not presented in the first clock after reset");
           end
         join_none
         env.apb.read(pdc_sw_offset("ID"), id, slverr);
         if (slverr || id !== 32'h5044_4331)
-          tb_error($sformatf("ID in the first clock after reset reads 0x%08h, PSLVERR %0d", id,
-                             slverr));
+          tb_error($sformatf(
+                   "ID in the first clock after reset reads 0x%08h, PSLVERR %0d", id, slverr));
 
         // Init, recording the last clock known to have INIT_DONE clear. Read
         // data may be taken in the setup clock, so that is the one counted.
@@ -815,8 +868,10 @@ package pdc_tb_sys_tests_pkg;
         env.init_done = 1;
         if (first_ready_cycle <= not_done)
           tb_error($sformatf(
-                   "AXI ready at %0d while STATUS.INIT_DONE still read 0 at %0d", first_ready_cycle,
-                   not_done));
+                   "AXI ready at %0d while STATUS.INIT_DONE still read 0 at %0d",
+                   first_ready_cycle,
+                   not_done
+                   ));
         env.drain();
         if (!held_read.response_done || !held_write.response_done)
           tb_error("request held from the first clock after reset not completed");
@@ -843,14 +898,21 @@ package pdc_tb_sys_tests_pkg;
       this.mode = mode;
     endfunction
 
+    // Saturation must reach every rank, so half the requests move to rank 1
+    virtual function pdc_tb_txn next_txn(int unsigned port);
+      pdc_tb_txn txn = traffic.make($urandom_range(99) < write_pct);
+      if (build.ranks > 1 && $urandom_range(1)) txn.addr ^= 64'd1 << (build.capacity_bits - 1);
+      return txn;
+    endfunction
+
     virtual task run();
       longint      debt;
       longint      ahead;
       int unsigned refreshes;
       int unsigned periods = 16;
 
-      pullin   = (mode == "idle") ? 3 : (mode == "postpone") ? 0 : 8;
-      postpone = 8;
+      pullin                        = (mode == "idle") ? 3 : (mode == "postpone") ? 0 : 8;
+      postpone                      = 8;
       env.overrides["T_REFI"]       = 1000;
       env.overrides["REF_PULLIN"]   = pullin;
       env.overrides["REF_POSTPONE"] = postpone;
@@ -874,14 +936,15 @@ package pdc_tb_sys_tests_pkg;
 
       for (int r = 0; r < build.ranks; r++) begin
         refresh_extremes(r, cycle, debt, ahead, refreshes);
-        $display("ref_%s: rank %0d %0d REF in %0d tREFI, most owed %0d (limit %0d), most ahead %0d (limit %0d)",
-                 mode, r, refreshes, refreshes_owed(cycle, init_early), debt, postpone, ahead,
-                 pullin);
+        $display(
+            "ref_%s: rank %0d %0d REF in %0d tREFI, most owed %0d (limit %0d), most ahead %0d (limit %0d)",
+            mode, r, refreshes, refreshes_owed(cycle, init_early), debt, postpone, ahead, pullin);
         if (debt > longint'(postpone)) tb_error($sformatf("rank %0d owed %0d refreshes", r, debt));
         if (ahead > longint'(pullin))
           tb_error($sformatf("rank %0d ran %0d refreshes ahead", r, ahead));
-        if (mode == "idle" && -(refreshes_owed(cycle, init_late) - longint'(refreshes)) <
-            longint'(pullin) - 1)
+        if (mode == "idle" && -(refreshes_owed(
+                cycle, init_late
+            ) - longint'(refreshes)) < longint'(pullin) - 1)
           tb_error($sformatf("rank %0d idle but not pulled in to %0d ahead", r, pullin));
         if (mode == "postpone" && debt < longint'(postpone) - 1)
           tb_error($sformatf("rank %0d under saturation postponed only to %0d owed", r, debt));
@@ -897,9 +960,9 @@ package pdc_tb_sys_tests_pkg;
 
     virtual task run();
       int unsigned interval = 3;
-      int unsigned refreshes[int unsigned];
+      int unsigned refreshes    [int unsigned];
       int unsigned zqcs = 0;
-      dfi_cmd_e    previous [int unsigned];
+      dfi_cmd_e    previous     [int unsigned];
 
       env.overrides["T_REFI"]        = 1000;
       env.overrides["ZQCS_INTERVAL"] = interval;
@@ -914,8 +977,13 @@ package pdc_tb_sys_tests_pkg;
         if (record.cmd == DfiZqcs) begin
           zqcs++;
           if (!previous.exists(r) || previous[r] != DfiRef || refreshes[r] % interval != 0)
-            tb_error($sformatf("ZQCS at %0d on rank %0d after %0d refreshes, not right after REF %0d",
-                               record.cycle, r, refreshes[r], interval * (refreshes[r] / interval)));
+            tb_error($sformatf(
+                     "ZQCS at %0d on rank %0d after %0d refreshes, not right after REF %0d",
+                     record.cycle,
+                     r,
+                     refreshes[r],
+                     interval * (refreshes[r] / interval)
+                     ));
         end
         previous[r] = record.cmd;
       end
@@ -951,14 +1019,14 @@ package pdc_tb_sys_tests_pkg;
     endtask
 
     virtual task run();
-      bit    [31:0] ctrl = pdc_sw_ctrl_start(1, 1);
-      int unsigned  answers_before;
-      int unsigned  answers_after;
-      int unsigned  accepted_before;
-      int unsigned  accepted_after;
-      longint       debt;
-      longint       ahead;
-      int unsigned  refreshes;
+      bit          [31:0] ctrl = pdc_sw_ctrl_start(1, 1);
+      int unsigned        answers_before;
+      int unsigned        answers_after;
+      int unsigned        accepted_before;
+      int unsigned        accepted_after;
+      longint             debt;
+      longint             ahead;
+      int unsigned        refreshes;
 
       start_up(1, 1);
       traffic          = new_traffic();
@@ -973,7 +1041,7 @@ package pdc_tb_sys_tests_pkg;
         longint unsigned sre_cycle = 0;
         longint unsigned srx_cycle = 0;
         longint unsigned exit_seen;
-        dfi_record_t     kept       [$];
+        dfi_record_t     kept                   [$];
 
         env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
         wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE");
@@ -998,9 +1066,14 @@ package pdc_tb_sys_tests_pkg;
           accepted_after += a_handshakes[p];
         end
         if (answers_after != answers_before)
-          tb_error($sformatf("%0d R or B handshakes in self-refresh", answers_after - answers_before));
+          tb_error($sformatf("%0d R or B handshakes in self-refresh", answers_after - answers_before
+                   ));
         if (accepted_after == accepted_before)
           tb_error("no AR or AW accepted into the port buffers in self-refresh");
+
+        // Static registers are open in self-refresh
+        env.reg_write("REF_PULLIN", 2);
+        env.reg_write("REF_PULLIN", env.programmed["REF_PULLIN"]);
 
         env.reg_write("CTRL", ctrl);
         wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE");
@@ -1013,14 +1086,20 @@ package pdc_tb_sys_tests_pkg;
         if (sre_cycle == 0 || srx_cycle <= sre_cycle) tb_error("SRE and SRX not both on the DFI");
         for (int i = first; i < dfi_log.size(); i++) begin
           if (dfi_log[i].cycle > sre_cycle && dfi_log[i].cycle < srx_cycle)
-            tb_error($sformatf("DFI %s at %0d in self-refresh", dfi_log[i].cmd.name(),
-                               dfi_log[i].cycle));
+            tb_error($sformatf(
+                     "DFI %s at %0d in self-refresh", dfi_log[i].cmd.name(), dfi_log[i].cycle));
         end
         for (int r = 0; r < build.ranks; r++) begin
           refresh_extremes(r, sre_cycle, debt, ahead, refreshes);
           if (refreshes_owed(sre_cycle, init_late) > longint'(refreshes))
-            tb_error($sformatf("SRE at %0d with %0d refreshes owed on rank %0d", sre_cycle,
-                               refreshes_owed(sre_cycle, init_late) - refreshes, r));
+            tb_error($sformatf(
+                     "SRE at %0d with %0d refreshes owed on rank %0d",
+                     sre_cycle,
+                     refreshes_owed(
+                         sre_cycle, init_late
+                     ) - refreshes,
+                     r
+                     ));
         end
         $display("self_refresh: SRE at %0d, SRX at %0d, %0d requests accepted in self-refresh",
                  sre_cycle, srx_cycle, accepted_after - accepted_before);
@@ -1031,6 +1110,46 @@ package pdc_tb_sys_tests_pkg;
         init_early = srx_cycle;
         init_late  = exit_seen;
         wait_clocks(1500);
+      end
+
+      // Request cleared again before or around SRE
+      for (int round = 0; round < 3; round++) begin
+        int unsigned first = dfi_log.size();
+        int unsigned entries = 0;
+        int unsigned exits = 0;
+
+        env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
+        wait_clocks($urandom_range(0, 40));
+        env.reg_write("CTRL", ctrl);
+        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE");
+        wait_clocks(800);
+        for (int i = first; i < dfi_log.size(); i++) begin
+          if (dfi_log[i].cmd == DfiSre) entries++;
+          if (dfi_log[i].cmd == DfiSrx) exits++;
+        end
+        if (entries != exits)
+          tb_error($sformatf("abandoned self-refresh left %0d SRE and %0d SRX", entries, exits));
+        tb_info($sformatf("self-refresh request cleared early: %0d SRE", entries));
+      end
+
+      // A pending mode-register write goes ahead of self-refresh
+      begin
+        int unsigned     first = dfi_log.size();
+        longint unsigned mrs_cycle = 0;
+        longint unsigned sre_cycle = 0;
+
+        env.reg_write("MRS_CMD", pdc_sw_mrs_go() | 6);
+        env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
+        wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE");
+        env.reg_write("CTRL", ctrl);
+        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE");
+        for (int i = first; i < dfi_log.size(); i++) begin
+          if (dfi_log[i].cmd == DfiMrs && mrs_cycle == 0) mrs_cycle = dfi_log[i].cycle;
+          if (dfi_log[i].cmd == DfiSre && sre_cycle == 0) sre_cycle = dfi_log[i].cycle;
+        end
+        if (mrs_cycle == 0 || sre_cycle == 0 || mrs_cycle > sre_cycle)
+          tb_error($sformatf("MRS at %0d and SRE at %0d, MRS must come first", mrs_cycle, sre_cycle
+                   ));
       end
       stop_traffic();
     endtask
@@ -1043,12 +1162,13 @@ package pdc_tb_sys_tests_pkg;
     endfunction
 
     virtual task run();
-      int unsigned writes[$] = '{6, 3, 6, 1};
-      int unsigned images[int unsigned];
+      int unsigned writes   [$] = '{6, 3, 6, 1};
+      int unsigned images   [int unsigned];
       int unsigned seen = 0;
 
       start_up(1, 1);
-      for (int i = 0; i <= 6; i++) images[i] = pdc_sw_reg_reset(pdc_sw_reg_find($sformatf("MR%0d", i)), 0);
+      for (int i = 0; i <= 6; i++)
+        images[i] = pdc_sw_reg_reset(pdc_sw_reg_find($sformatf("MR%0d", i)), 0);
       traffic          = new_traffic();
       traffic.wrap_pct = 0;
       set_backpressure(5, 5);
@@ -1066,13 +1186,15 @@ package pdc_tb_sys_tests_pkg;
         int unsigned index;
         if (record.cmd != DfiMrs) continue;
         index = {record.bank_group[0], record.bank[1:0]};
+        if (record.rank != seen % build.ranks)
+          tb_error($sformatf("MRS MR%0d to rank %0d out of rank order", index, record.rank));
         seen++;
         if (record.address[13:0] != images[index][13:0])
-          tb_error($sformatf("MRS MR%0d opcode 0x%04h, image 0x%04h", index, record.address[13:0],
-                             images[index]));
+          tb_error(
+              $sformatf(
+              "MRS MR%0d opcode 0x%04h, image 0x%04h", index, record.address[13:0], images[index]));
       end
-      $display("mrs_traffic: %0d MRS on the DFI for %0d mode-register writes", seen,
-               writes.size());
+      $display("mrs_traffic: %0d MRS on the DFI for %0d mode-register writes", seen, writes.size());
       if (seen != writes.size() * build.ranks)
         tb_error($sformatf("%0d MRS commands, expected %0d", seen, writes.size() * build.ranks));
     endtask
@@ -1085,13 +1207,13 @@ package pdc_tb_sys_tests_pkg;
     endfunction
 
     virtual task run();
-      string       names [$];
-      int unsigned values[$];
-      bit   [31:0] value;
-      bit   [31:0] err;
+      string              names [$];
+      int unsigned        values[$];
+      bit          [31:0] value;
+      bit          [31:0] err;
 
       start_up(1, 1);
-      traffic = new_traffic();
+      traffic          = new_traffic();
       traffic.wrap_pct = 0;
       start_traffic((1 << build.ports) - 1, 6);
       wait_clocks(600);
@@ -1110,7 +1232,8 @@ package pdc_tb_sys_tests_pkg;
         env.reg_read(names[i], value);
         env.reg_read("ERR_STATUS", err);
         if (value !== previous)
-          tb_error($sformatf("%s changed from %0d to %0d while running", names[i], previous, value));
+          tb_error($sformatf("%s changed from %0d to %0d while running", names[i], previous, value
+                   ));
         if (!(err & pdc_sw_err_refused_write()))
           tb_error($sformatf("refused write of %s did not set REFUSED_WRITE", names[i]));
       end
@@ -1127,15 +1250,32 @@ package pdc_tb_sys_tests_pkg;
     endfunction
 
     virtual function pdc_tb_txn next_txn(int unsigned port);
-      return line_txn(0, port, compose(0, $urandom_range(0, bank_groups() - 1), $urandom_range(0, 3),
-                                       $urandom_range(0, 15), $urandom_range(0, 127)),
-                      $urandom_range(0, 3));
+      return line_txn(
+          0,
+          port,
+          compose(
+              0,
+              $urandom_range(
+                  0, bank_groups() - 1
+              ),
+              $urandom_range(
+                  0, 3
+              ),
+              $urandom_range(
+                  0, 15
+              ),
+              $urandom_range(
+                  0, 127)
+          ),
+          $urandom_range(
+              0, 3)
+      );
     endfunction
 
     virtual task run();
-      int unsigned     mr0 = pdc_sw_reg_reset(pdc_sw_reg_find("MR0"), 0);
-      longint unsigned gap_min = '1;
-      bit       [31:0] status;
+      int unsigned            mr0 = pdc_sw_reg_reset(pdc_sw_reg_find("MR0"), 0);
+      longint unsigned        gap_min = '1;
+      bit              [31:0] status;
 
       if (!(mr0 & 32'h100)) tb_error("MR0 reset image without the DLL reset bit");
       start_up(1, 1);
@@ -1155,15 +1295,19 @@ package pdc_tb_sys_tests_pkg;
 
         for (int i = first; i < dfi_log.size(); i++) begin
           if (dfi_log[i].cmd == DfiMrs && mrs_mclk == 0) mrs_mclk = mclk(dfi_log[i]);
-          if (dfi_log[i].cmd == DfiRd && mrs_mclk != 0 && read_mclk == 0) read_mclk = mclk(dfi_log[i]);
+          if (dfi_log[i].cmd == DfiRd && mrs_mclk != 0 && read_mclk == 0)
+            read_mclk = mclk(dfi_log[i]);
         end
         if (mrs_mclk == 0 || read_mclk == 0) begin
           tb_error("no MR0 write or no READ after it on the DFI");
         end else begin
           if (read_mclk - mrs_mclk < gap_min) gap_min = read_mclk - mrs_mclk;
           if (read_mclk - mrs_mclk < env.programmed["T_DLLK"])
-            tb_error($sformatf("READ %0d memory clocks after MR0 with DLL reset, tDLLK %0d",
-                               read_mclk - mrs_mclk, env.programmed["T_DLLK"]));
+            tb_error($sformatf(
+                     "READ %0d memory clocks after MR0 with DLL reset, tDLLK %0d",
+                     read_mclk - mrs_mclk,
+                     env.programmed["T_DLLK"]
+                     ));
         end
       end
       stop_traffic();
@@ -1179,7 +1323,7 @@ package pdc_tb_sys_tests_pkg;
     endfunction
 
     virtual task run();
-      longint unsigned write_end[int unsigned];
+      longint unsigned write_end                       [int unsigned];
       longint          slack_short = longint'(1) << 40;
       longint          slack_long = longint'(1) << 40;
       int unsigned     pairs = 0;
@@ -1207,15 +1351,19 @@ package pdc_tb_sys_tests_pkg;
         if (record.cmd == DfiWr) write_end[key] = mclk(record) + cwl + 4;
         if (record.cmd != DfiRd) continue;
         foreach (write_end[other]) begin
-          int unsigned limit = env.programmed[(other == key) ? "T_WTR_L" : "T_WTR_S"];
+          int unsigned limit = env.programmed[(other==key)?"T_WTR_L" : "T_WTR_S"];
           longint      slack = longint'(mclk(record)) - longint'(write_end[other]) - limit;
           if (other / 4 != record.rank) continue;
           if (slack < 0)
             tb_error($sformatf(
                      "READ at memory clock %0d (bg %0d) %0d after write data of bg %0d ended, limit %0d",
-                     mclk(record),
+                     mclk(
+                         record
+                     ),
                      record.bank_group,
-                     longint'(mclk(record)) - longint'(write_end[other]),
+                     longint'(mclk(
+                         record
+                     )) - longint'(write_end[other]),
                      other % 4,
                      limit
                      ));
@@ -1224,9 +1372,10 @@ package pdc_tb_sys_tests_pkg;
           if (other != key && slack < 40) pairs++;
         end
       end
-      $display("r2: %0d READs within 40 memory clocks of their limit after a WRITE to another bank group, least slack %0d (tWTR_S), %s (tWTR_L)",
-               pairs, slack_short,
-               (slack_long == longint'(1) << 40) ? "none" : $sformatf("%0d", slack_long));
+      $display(
+          "r2: %0d READs within 40 memory clocks of their limit after a WRITE to another bank group, least slack %0d (tWTR_S), %s (tWTR_L)",
+          pairs, slack_short, (slack_long == longint'(1) << 40) ? "none" : $sformatf("%0d",
+                                                                                     slack_long));
       if (pairs == 0) tb_error("no READ followed a WRITE to another bank group closely");
     endtask
   endclass
@@ -1247,17 +1396,20 @@ package pdc_tb_sys_tests_pkg;
 
     virtual task run();
       int unsigned     port = (build.ports > 1) ? 1 : 0;
-      int unsigned     gaps      [int unsigned];
+      int unsigned     gaps                             [int unsigned];
       int unsigned     pairs = 0;
       int unsigned     fast = 0;
       longint unsigned first;
       string           text = "";
-      dfi_record_t     reads     [$];
+      dfi_record_t     reads                            [$];
 
       start_up(1, 1);
       if (dfi_read_phase != 1 || dfi_write_phase != 1)
-        tb_error($sformatf("CAS phases %0d and %0d at reset latencies, expected 1 and 1",
-                           dfi_read_phase, dfi_write_phase));
+        tb_error($sformatf(
+                 "CAS phases %0d and %0d at reset latencies, expected 1 and 1",
+                 dfi_read_phase,
+                 dfi_write_phase
+                 ));
       env.axi[port].max_reads = build.buffer_lines;
       set_backpressure(0, 0);
       start_traffic(1 << port, build.buffer_lines + 4);
@@ -1266,20 +1418,24 @@ package pdc_tb_sys_tests_pkg;
       wait_clocks(4000);
       stop_traffic();
 
-      foreach (dfi_log[i]) if (dfi_log[i].cmd == DfiRd && dfi_log[i].cycle >= first) reads.push_back(dfi_log[i]);
+      foreach (dfi_log[i])
+        if (dfi_log[i].cmd == DfiRd && dfi_log[i].cycle >= first) reads.push_back(dfi_log[i]);
       for (int i = 1; i < reads.size(); i++) begin
         int unsigned gap;
-        if (reads[i].bank_group == reads[i-1].bank_group || reads[i].rank != reads[i-1].rank) continue;
+        if (reads[i].bank_group == reads[i-1].bank_group || reads[i].rank != reads[i-1].rank)
+          continue;
         gap = reads[i].cycle - reads[i-1].cycle;
         pairs++;
         if (gap == 2) fast++;
-        if (gap < 2) tb_error($sformatf("READs to two bank groups %0d clocks apart at %0d", gap,
-                                        reads[i].cycle));
-        gaps[gap > 8 ? 9 : gap] = gaps.exists(gap > 8 ? 9 : gap) ? gaps[gap > 8 ? 9 : gap] + 1 : 1;
+        if (gap < 2)
+          tb_error($sformatf("READs to two bank groups %0d clocks apart at %0d", gap, reads[i].cycle
+                   ));
+        gaps[gap>8?9 : gap] = gaps.exists(gap > 8 ? 9 : gap) ? gaps[gap>8?9 : gap] + 1 : 1;
       end
       foreach (gaps[gap]) text = {text, $sformatf(" %0d:%0d", gap, gaps[gap])};
-      $display("r1: %0d of %0d alternating bank-group READ pairs 2 clocks apart (at least 90%%), gaps%s",
-               fast, pairs, text);
+      $display(
+          "r1: %0d of %0d alternating bank-group READ pairs 2 clocks apart (at least 90%%), gaps%s",
+          fast, pairs, text);
       if (pairs == 0 || fast * 10 < pairs * 9)
         tb_error($sformatf("only %0d of %0d alternating READ pairs at 2 clocks", fast, pairs));
     endtask
@@ -1297,6 +1453,10 @@ package pdc_tb_sys_tests_pkg;
       end
       "target2": begin
         test_target2 t = new(env);
+        return t;
+      end
+      "target2_rmw": begin
+        test_target2 t = new(env, 1);
         return t;
       end
       "target3": begin
@@ -1368,105 +1528,3 @@ package pdc_tb_sys_tests_pkg;
   endfunction
 
 endpackage
-
-// =============================================================================
-// Probe of DFI read valid, R channel and PHY bus counters
-// =============================================================================
-
-module pdc_tb_sys_probe #(
-    parameter int unsigned PORTS    = 4,
-    parameter int unsigned DQ_WIDTH = 64
-) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic [pdc_pkg::Phases-1:0]                    wrdata_en,
-    input logic [pdc_pkg::Phases-1:0][   2*DQ_WIDTH-1:0] wrdata,
-    input logic [pdc_pkg::Phases-1:0][   DQ_WIDTH/4-1:0] wrdata_mask,
-    input logic [pdc_pkg::Phases-1:0]                    rddata_valid,
-    input logic [         PORTS-1:0]   rvalid,
-    input logic [         PORTS-1:0]   rready,
-    input logic [         PORTS-1:0]   rlast,
-    input logic [         PORTS-1:0]   bvalid,
-    input logic [         PORTS-1:0]   bready,
-    input logic [         PORTS-1:0]   arvalid,
-    input logic [         PORTS-1:0]   arready,
-    input logic [         PORTS-1:0]   awvalid,
-    input logic [         PORTS-1:0]   awready,
-    input longint unsigned             busy_clocks,
-    input longint unsigned             memory_clocks
-);
-  import pdc_tb_sys_tests_pkg::*;
-
-  localparam int unsigned Lanes = DQ_WIDTH / 8;
-
-  bit [PORTS-1:0] last_waiting;
-  bit             enable_ring [64];
-
-  // A byte sent inverted must show at least five ones, any other at least four
-  function automatic void check_dbi(int unsigned phase);
-    for (int t = 0; t < 2; t++) begin
-      for (int l = 0; l < int'(Lanes); l++) begin
-        logic [7:0] data = wrdata[phase][t*DQ_WIDTH+l*8+:8];
-        logic       inverted = wrdata_mask[phase][t*Lanes+l];
-        dbi_bytes++;
-        if ($countones(data) < (inverted ? 5 : 4)) begin
-          if (dbi_errors == 0)
-            pdc_tb_pkg::tb_error($sformatf(
-                                 "write DBI: phase %0d transfer %0d lane %0d byte 0x%02h with mask %0d",
-                                 phase,
-                                 t,
-                                 l,
-                                 data,
-                                 inverted
-                                 ));
-          dbi_errors++;
-        end
-      end
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    for (int p = 0; p < pdc_pkg::Phases; p++) begin
-      longint unsigned mclk = 2 * pdc_tb_pkg::cycle + p;
-      enable_ring[mclk%64] = rst_n && wrdata_en[p];
-      if (rst_n && check_write_dbi && enable_ring[(mclk-write_data_delay)%64]) check_dbi(p);
-    end
-
-    phy_busy_clocks   = busy_clocks;
-    phy_memory_clocks = memory_clocks;
-    if (rst_n && rddata_valid != '0) last_rddata_valid_cycle = pdc_tb_pkg::cycle;
-    for (int p = 0; p < PORTS; p++) begin
-      if (rst_n && rvalid[p] && rlast[p] && !last_waiting[p])
-        last_beats.push_back('{p, pdc_tb_pkg::cycle, last_rddata_valid_cycle});
-      last_waiting[p] = rst_n && rvalid[p] && rlast[p] && !rready[p];
-      if (rst_n && rvalid[p] && rready[p]) r_handshakes[p]++;
-      if (rst_n && bvalid[p] && bready[p]) b_handshakes[p]++;
-      if (rst_n && arvalid[p] && arready[p]) a_handshakes[p]++;
-      if (rst_n && awvalid[p] && awready[p]) a_handshakes[p]++;
-    end
-  end
-
-endmodule
-
-bind tb_top pdc_tb_sys_probe #(
-    .PORTS   (PORTS),
-    .DQ_WIDTH(DQ_WIDTH)
-) u_sys_probe (
-    .clk          (clk),
-    .rst_n        (sys_if.rst_n),
-    .wrdata_en    (dfi_wrdata_en),
-    .wrdata       (dfi_wrdata),
-    .wrdata_mask  (dfi_wrdata_mask),
-    .rddata_valid (dfi_rddata_valid),
-    .rvalid       (rvalid),
-    .rready       (rready),
-    .rlast        (rlast),
-    .bvalid       (bvalid),
-    .bready       (bready),
-    .arvalid      (arvalid),
-    .arready      (arready),
-    .awvalid      (awvalid),
-    .awready      (awready),
-    .busy_clocks  (u_phy.data_busy_clocks),
-    .memory_clocks(u_phy.clocks)
-);

@@ -53,14 +53,550 @@ module pdc_sched
 
   `include "pdc_assert.svh"
 
-  assign rq_count_o        = '0;
-  assign wq_count_o        = '0;
-  assign wr_lookup_hit_o   = 1'b0;
-  assign maint_cmd_ready_o = 1'b0;
-  assign rank_idle_o       = '1;
-  assign queues_empty_o    = 1'b1;
-  assign row_cmd_o         = '0;
-  assign cas_cmd_o         = '0;
-  assign status_o          = '0;
+  import pdc_sched_pkg::*;
+
+  // ===========================================================================
+  // Build constants
+  // ===========================================================================
+
+  localparam int unsigned Groups = RANKS << bg_bits(DEVICE_WIDTH);
+  localparam int unsigned BurstBits = burst_idx_bits(DQ_WIDTH);
+
+  // With an expired read waiting, write mode ends after this many WRITEs, or
+  // after TurnClocks clocks when the writes cannot issue. The read turn that
+  // follows is bounded the same way.
+  localparam int unsigned WriteBurstLimit = 16;
+  localparam int unsigned TurnClocks = 64;
+
+  `PDC_ASSERT_STATIC(QueueDepthLegal, QUEUE_DEPTH >= 2 && QUEUE_DEPTH <= QueueDepthMax)
+  `PDC_ASSERT_STATIC(MergeSlotsLegal, MERGE_SLOTS >= 1 && MERGE_SLOTS <= MergeSlotsMax)
+
+  // ===========================================================================
+  // Nets
+  // ===========================================================================
+
+  issue_t                                             issue;
+  issue_t                                             prev_q;
+  logic                                               write_mode;
+  logic                                               wr_phase_q;
+  logic        [     RanksMax-1:0]                    rank_stop;
+
+  // Queues
+  logic        [  QUEUE_DEPTH-1:0]                    rd_valid;
+  logic        [  QUEUE_DEPTH-1:0]                    wr_valid;
+  logic        [  QUEUE_DEPTH-1:0][  BankIdWidth-1:0] rd_bank;
+  logic        [  QUEUE_DEPTH-1:0][  BankIdWidth-1:0] wr_bank;
+  logic        [  QUEUE_DEPTH-1:0][    RankWidth-1:0] rd_rank;
+  logic        [  QUEUE_DEPTH-1:0][    RankWidth-1:0] wr_rank;
+  logic        [  QUEUE_DEPTH-1:0]                    rd_hit_ready;
+  logic        [  QUEUE_DEPTH-1:0]                    wr_hit_ready;
+  logic        [  QUEUE_DEPTH-1:0]                    wr_hit_merge;
+  logic        [  QUEUE_DEPTH-1:0]                    wr_merge_need;
+  logic        [  QUEUE_DEPTH-1:0]                    wr_top;
+  logic        [  QUEUE_DEPTH-1:0]                    wr_key_match;
+  logic        [  QUEUE_DEPTH-1:0]                    wr_lookup_match;
+  // Read by assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                               rd_full;
+  logic                                               wr_full;
+  logic        [      BankIds-1:0]                    bank_open;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                               rt_eligible;
+  logic                                               rd_expired;
+  logic                                               wr_hold;
+  hold_req_t                                          rt_req;
+  hold_req_t                                          rd_exp_req;
+  hold_req_t                                          wr_exp_req;
+  cand_t       [       Groups-1:0]                    rd_cas;
+  cand_t       [       Groups-1:0]                    wr_cas;
+  cand_t       [       Groups-1:0]                    rd_row;
+  cand_t       [       Groups-1:0]                    wr_row;
+
+  // Bank table
+  holder_t     [      BankIds-1:0]                    holder;
+  logic        [      BankIds-1:0]                    need_rd;
+  logic        [      BankIds-1:0]                    need_wr;
+  logic        [      BankIds-1:0]                    hit_rd;
+  logic        [      BankIds-1:0]                    hit_wr;
+  logic        [      BankIds-1:0]                    hit_merge;
+
+  // Merge slots
+  slot_state_e [MergeSlotsMax-1:0]                    slot_state;
+  logic        [MergeSlotsMax-1:0][QueueIdxWidth-1:0] slot_owner;
+  logic        [MergeSlotsMax-1:0]                    slot_free;
+  logic        [MergeSlotsMax-1:0]                    slot_displace;
+  logic                                               slots_idle;
+
+  // ===========================================================================
+  // Phases and rank stops
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_phase_q <= 1'b0;
+    end else begin
+      wr_phase_q <= cfg_i.tphy_wrlat[0] ^ cfg_i.tphy_wrdata[0];
+    end
+  end
+
+  always_comb begin
+    rank_stop = rank_block_i;
+    if (maint_cmd_valid_i) rank_stop[maint_cmd_i.rank] = 1'b1;
+  end
+
+  // ===========================================================================
+  // New entry
+  // ===========================================================================
+
+  // Clock 1 registers the request with the state of its bank. Clock 2 offers
+  // it to stage 2 as an ACT-only candidate and writes it into its queue with
+  // its dependency and row-hit bit settled.
+  typedef struct packed {
+    logic       valid;
+    queue_req_t req;
+    logic       closed;
+    logic       held;
+    logic       need_rd;
+    logic       need_wr;
+  } new_entry_t;
+
+  new_entry_t                     new_d;
+  new_entry_t                     new_q;
+  logic                           req_closed;
+  logic                           req_held;
+  logic                           req_need_rd;
+  logic                           req_need_wr;
+  logic                           new_open;
+  logic       [     RowWidth-1:0] new_row;
+  logic       [  BankIdWidth-1:0] new_bank;
+  logic                           alloc_open;
+  logic                           alloc_hit;
+  logic                           alloc_dep;
+  logic       [QueueIdxWidth-1:0] alloc_dep_index;
+  logic                           alloc_urgent;
+  logic       [  QUEUE_DEPTH-1:0] dep_match;
+  logic                           new_merge;
+  logic                           new_mode_ok;
+  cand_t                          new_row_cand;
+
+  always_comb begin
+    new_d         = '0;
+    new_d.valid   = qreq_valid_i;
+    new_d.req     = qreq_i;
+    new_d.closed  = req_closed;
+    new_d.held    = req_held;
+    new_d.need_rd = req_need_rd;
+    new_d.need_wr = req_need_wr;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_q <= '0;
+    end else begin
+      new_q <= new_d;
+    end
+  end
+
+  assign new_bank = bank_index(new_q.req.addr);
+  assign new_merge = new_q.req.write && new_q.req.partial && !cfg_i.dm_en;
+  assign new_mode_ok = new_q.req.write ? (write_mode || new_merge || !new_q.need_rd) :
+                                         (!write_mode || !new_q.need_wr);
+
+  always_comb begin
+    new_row_cand       = '0;
+    new_row_cand.valid = new_q.valid && new_q.closed && !new_q.held && new_mode_ok;
+    new_row_cand.write = new_q.req.write;
+    new_row_cand.op    = CMD_ACT;
+    new_row_cand.top   = new_q.req.rt && !new_q.req.write;
+    new_row_cand.addr  = new_q.req.addr;
+    new_row_cand.tag   = new_q.req.tag;
+  end
+
+  // Row-hit bit, taking this clock's row command over the bank table
+  always_comb begin
+    alloc_open = new_open;
+    alloc_hit  = new_open && (new_row == new_q.req.addr.row);
+    if (issue.row_valid && (issue.row_op == CMD_ACT) && (issue.row_bank == new_bank)) begin
+      alloc_open = 1'b1;
+      alloc_hit  = (issue.row_addr == new_q.req.addr.row);
+    end else if (issue.row_valid &&
+                 (((issue.row_op == CMD_PRE) && (issue.row_bank == new_bank)) ||
+                  (closes_rank(
+            issue.row_op
+        ) && (issue.row_rank == new_q.req.addr.rank)))) begin
+      alloc_open = 1'b0;
+      alloc_hit  = 1'b0;
+    end
+  end
+
+  // Dependency on a queued write, ignoring the write that issues now
+  always_comb begin
+    dep_match = wr_key_match;
+    if (issue.cas_valid && issue.cas_write_queue && !issue.cas_merge_read) begin
+      dep_match[issue.cas_index] = 1'b0;
+    end
+    alloc_dep       = |dep_match;
+    alloc_dep_index = '0;
+    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+      if (dep_match[e]) alloc_dep_index |= QueueIdxWidth'(e);
+    end
+  end
+
+  assign alloc_urgent = wr_lookup_valid_i && same_line(new_q.req.addr, wr_lookup_i, BurstBits);
+
+  // ===========================================================================
+  // Write lookup from map_arb
+  // ===========================================================================
+
+  assign wr_lookup_hit_o = wr_lookup_valid_i &&
+      (|wr_lookup_match || (new_q.valid && new_q.req.write && alloc_urgent));
+
+  // ===========================================================================
+  // Queues
+  // ===========================================================================
+
+  // Each queue leaves open the outputs that belong to the other direction
+  // verilator lint_off PINCONNECTEMPTY
+  pdc_sched_queue #(
+      .WRITE       (1'b0),
+      .DQ_WIDTH    (DQ_WIDTH),
+      .DEVICE_WIDTH(DEVICE_WIDTH),
+      .RANKS       (RANKS),
+      .QUEUE_DEPTH (QUEUE_DEPTH)
+  ) u_rdq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .write_mode_i      (write_mode),
+      .wr_phase_i        (wr_phase_q),
+      .alloc_i           (new_q.valid && !new_q.req.write),
+      .alloc_req_i       (new_q.req),
+      .alloc_open_i      (alloc_open),
+      .alloc_hit_i       (alloc_hit),
+      .alloc_dep_i       (alloc_dep),
+      .alloc_dep_index_i (alloc_dep_index),
+      .alloc_urgent_i    (1'b0),
+      .full_o            (rd_full),
+      .dep_mark_i        (1'b0),
+      .dep_mark_index_i  ('0),
+      .dep_mark_rt_i     (1'b0),
+      .key_i             (new_q.req.addr),
+      .key_match_o       (),
+      .lookup_valid_i    (1'b0),
+      .lookup_i          (wr_lookup_i),
+      .lookup_match_o    (),
+      .issue_i           (issue),
+      .holder_i          (holder),
+      .need_rd_i         (need_rd),
+      .need_wr_i         (need_wr),
+      .hit_rd_i          (hit_rd),
+      .hit_wr_i          (hit_wr),
+      .hit_merge_i       (hit_merge),
+      .slot_state_i      (slot_state),
+      .slot_free_i       (|slot_free),
+      .slot_displace_i   (|slot_displace),
+      .legal_next_i      (legal_next_i),
+      .rank_stop_i       (rank_stop),
+      .valid_o           (rd_valid),
+      .bank_o            (rd_bank),
+      .rank_o            (rd_rank),
+      .hit_ready_o       (rd_hit_ready),
+      .hit_merge_o       (),
+      .merge_need_o      (),
+      .top_o             (),
+      .rt_eligible_o     (rt_eligible),
+      .expired_eligible_o(rd_expired),
+      .hold_o            (),
+      .rt_req_o          (rt_req),
+      .exp_req_o         (rd_exp_req),
+      .cas_cand_o        (rd_cas),
+      .row_cand_o        (rd_row)
+  );
+
+  pdc_sched_queue #(
+      .WRITE       (1'b1),
+      .DQ_WIDTH    (DQ_WIDTH),
+      .DEVICE_WIDTH(DEVICE_WIDTH),
+      .RANKS       (RANKS),
+      .QUEUE_DEPTH (QUEUE_DEPTH)
+  ) u_wrq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .write_mode_i      (write_mode),
+      .wr_phase_i        (wr_phase_q),
+      .alloc_i           (new_q.valid && new_q.req.write),
+      .alloc_req_i       (new_q.req),
+      .alloc_open_i      (alloc_open),
+      .alloc_hit_i       (alloc_hit),
+      .alloc_dep_i       (1'b0),
+      .alloc_dep_index_i ('0),
+      .alloc_urgent_i    (alloc_urgent),
+      .full_o            (wr_full),
+      .dep_mark_i        (new_q.valid && !new_q.req.write && alloc_dep),
+      .dep_mark_index_i  (alloc_dep_index),
+      .dep_mark_rt_i     (new_q.req.rt),
+      .key_i             (new_q.req.addr),
+      .key_match_o       (wr_key_match),
+      .lookup_valid_i    (wr_lookup_valid_i),
+      .lookup_i          (wr_lookup_i),
+      .lookup_match_o    (wr_lookup_match),
+      .issue_i           (issue),
+      .holder_i          (holder),
+      .need_rd_i         (need_rd),
+      .need_wr_i         (need_wr),
+      .hit_rd_i          (hit_rd),
+      .hit_wr_i          (hit_wr),
+      .hit_merge_i       (hit_merge),
+      .slot_state_i      (slot_state),
+      .slot_free_i       (|slot_free),
+      .slot_displace_i   (|slot_displace),
+      .legal_next_i      (legal_next_i),
+      .rank_stop_i       (rank_stop),
+      .valid_o           (wr_valid),
+      .bank_o            (wr_bank),
+      .rank_o            (wr_rank),
+      .hit_ready_o       (wr_hit_ready),
+      .hit_merge_o       (wr_hit_merge),
+      .merge_need_o      (wr_merge_need),
+      .top_o             (wr_top),
+      .rt_eligible_o     (),
+      .expired_eligible_o(),
+      .hold_o            (wr_hold),
+      .rt_req_o          (),
+      .exp_req_o         (wr_exp_req),
+      .cas_cand_o        (wr_cas),
+      .row_cand_o        (wr_row)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // ===========================================================================
+  // Bank table and reservations
+  // ===========================================================================
+
+  pdc_sched_banks #(
+      .DEVICE_WIDTH(DEVICE_WIDTH),
+      .RANKS       (RANKS),
+      .QUEUE_DEPTH (QUEUE_DEPTH)
+  ) u_banks (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_i        (issue),
+      .rt_req_i       (rt_req),
+      .rd_exp_req_i   (rd_exp_req),
+      .wr_exp_req_i   (wr_exp_req),
+      .rd_valid_i     (rd_valid),
+      .rd_bank_i      (rd_bank),
+      .rd_hit_ready_i (rd_hit_ready),
+      .wr_valid_i     (wr_valid),
+      .wr_bank_i      (wr_bank),
+      .wr_hit_ready_i (wr_hit_ready),
+      .wr_hit_merge_i (wr_hit_merge),
+      .wr_merge_need_i(wr_merge_need),
+      .req_bank_i     (bank_index(qreq_i.addr)),
+      .req_closed_o   (req_closed),
+      .req_held_o     (req_held),
+      .req_need_rd_o  (req_need_rd),
+      .req_need_wr_o  (req_need_wr),
+      .new_bank_i     (new_bank),
+      .new_open_o     (new_open),
+      .new_row_o      (new_row),
+      .holder_o       (holder),
+      .open_o         (bank_open),
+      .need_rd_o      (need_rd),
+      .need_wr_o      (need_wr),
+      .hit_rd_o       (hit_rd),
+      .hit_wr_o       (hit_wr),
+      .hit_merge_o    (hit_merge)
+  );
+
+  // ===========================================================================
+  // Merge slots
+  // ===========================================================================
+
+  pdc_sched_merge #(
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .MERGE_SLOTS(MERGE_SLOTS)
+  ) u_merge (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .issue_i            (issue),
+      .merge_filled_i     (merge_filled_i),
+      .merge_filled_slot_i(merge_filled_slot_i),
+      .merge_free_i       (merge_free_i),
+      .merge_free_slot_i  (merge_free_slot_i),
+      .wr_top_i           (wr_top),
+      .state_o            (slot_state),
+      .owner_o            (slot_owner),
+      .free_o             (slot_free),
+      .displace_o         (slot_displace),
+      .all_free_o         (slots_idle)
+  );
+
+  // ===========================================================================
+  // Direction
+  // ===========================================================================
+
+  logic [QueueCountWidth-1:0] rq_count_q;
+  logic [QueueCountWidth-1:0] wq_count_q;
+
+  pdc_sched_dir #(
+      .WRITE_BURST_LIMIT(WriteBurstLimit),
+      .TURN_CLOCKS      (TurnClocks)
+  ) u_dir (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .issue_i      (issue),
+      .rq_count_i   (rq_count_q),
+      .wq_count_i   (wq_count_q),
+      .rt_eligible_i(rt_eligible),
+      .rd_expired_i (rd_expired),
+      .wr_hold_i    (wr_hold),
+      .write_mode_o (write_mode)
+  );
+
+  // ===========================================================================
+  // Stage 2
+  // ===========================================================================
+
+  logic               last_bg_valid_q;
+  logic [BgWidth-1:0] last_bg_q;
+
+  pdc_sched_stage2 #(
+      .GROUPS     (Groups),
+      .MERGE_SLOTS(MERGE_SLOTS)
+  ) u_stage2 (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .wr_phase_i       (wr_phase_q),
+      .write_mode_i     (write_mode),
+      .rd_cas_i         (rd_cas),
+      .wr_cas_i         (wr_cas),
+      .rd_row_i         (rd_row),
+      .wr_row_i         (wr_row),
+      .new_row_i        (new_row_cand),
+      .prev_i           (prev_q),
+      .last_bg_valid_i  (last_bg_valid_q),
+      .last_bg_i        (last_bg_q),
+      .legal_now_i      (legal_now_i),
+      .rank_block_i     (rank_block_i),
+      .rd_fifo_ready_i  (rd_fifo_ready_i),
+      .maint_cmd_valid_i(maint_cmd_valid_i),
+      .maint_cmd_i      (maint_cmd_i),
+      .slot_state_i     (slot_state),
+      .slot_owner_i     (slot_owner),
+      .slot_free_i      (slot_free),
+      .slot_displace_i  (slot_displace),
+      .row_cmd_o        (row_cmd_o),
+      .cas_cmd_o        (cas_cmd_o),
+      .maint_cmd_ready_o(maint_cmd_ready_o),
+      .issue_o          (issue)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_q          <= '0;
+      last_bg_valid_q <= 1'b0;
+      last_bg_q       <= '0;
+    end else begin
+      prev_q <= issue;
+      if (issue.cas_valid) begin
+        last_bg_valid_q <= 1'b1;
+        last_bg_q       <= cas_cmd_o.bg;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Counts and status
+  // ===========================================================================
+
+  logic read_issued;
+  logic write_issued;
+
+  assign read_issued  = issue.cas_valid && !issue.cas_write_queue;
+  assign write_issued = issue.cas_valid && issue.cas_write_queue && !issue.cas_merge_read;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_count_q <= '0;
+      wq_count_q <= '0;
+    end else begin
+      rq_count_q <= rq_count_q + QueueCountWidth'(qreq_valid_i && !qreq_i.write) -
+          QueueCountWidth'(read_issued);
+      wq_count_q <= wq_count_q + QueueCountWidth'(qreq_valid_i && qreq_i.write) -
+          QueueCountWidth'(write_issued);
+    end
+  end
+
+  assign rq_count_o = rq_count_q;
+  assign wq_count_o = wq_count_q;
+
+  always_comb begin
+    status_o            = '0;
+    status_o.write_mode = write_mode;
+    status_o.rq_count   = rq_count_q;
+    status_o.wq_count   = wq_count_q;
+  end
+
+  // ===========================================================================
+  // Idle flags
+  // ===========================================================================
+
+  logic [RanksMax-1:0] rank_idle_d;
+  logic                queues_empty_d;
+
+  always_comb begin
+    rank_idle_d = '1;
+    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+      if (rd_valid[e]) rank_idle_d[rd_rank[e]] = 1'b0;
+      if (wr_valid[e]) rank_idle_d[wr_rank[e]] = 1'b0;
+    end
+    if (new_q.valid) rank_idle_d[new_q.req.addr.rank] = 1'b0;
+
+    queues_empty_d = !(|rd_valid) && !(|wr_valid) && !new_q.valid && slots_idle;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      if (rd_cas[g].valid || wr_cas[g].valid || rd_row[g].valid || wr_row[g].valid) begin
+        queues_empty_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_idle_o    <= '1;
+      queues_empty_o <= 1'b1;
+    end else begin
+      rank_idle_o    <= rank_idle_d;
+      queues_empty_o <= queues_empty_d;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `PDC_ASSERT(
+      CasAndRowDifferentBanks,
+      (cas_cmd_o.valid && row_cmd_o.valid && !closes_rank(row_cmd_o.op
+      )) |-> ({cas_cmd_o.rank, cas_cmd_o.bg, cas_cmd_o.bank} != {row_cmd_o.rank, row_cmd_o.bg, row_cmd_o.bank}))
+  `PDC_ASSERT(CasToOpenRow, cas_cmd_o.valid |-> bank_open[{cas_cmd_o.rank, cas_cmd_o.bg,
+                                                           cas_cmd_o.bank}])
+  `PDC_ASSERT(NoCasIntoBlockedRank, cas_cmd_o.valid |-> !rank_block_i[cas_cmd_o.rank])
+  `PDC_ASSERT(NoRowIntoBlockedRank,
+              (row_cmd_o.valid && !maint_cmd_ready_o) |-> !rank_block_i[row_cmd_o.rank])
+  `PDC_ASSERT(ReadNeedsFifoRoom, (cas_cmd_o.valid && cas_cmd_o.op == CMD_RD) |-> rd_fifo_ready_i)
+  `PDC_ASSERT(MaintReadyNeedsValid, maint_cmd_ready_o |-> maint_cmd_valid_i)
+  `PDC_ASSERT(NewEntryHasRoom, new_q.valid |-> !(new_q.req.write ? wr_full : rd_full))
+  `PDC_ASSERT(CountsInRange, (rq_count_q <= QUEUE_DEPTH) && (wq_count_q <= QUEUE_DEPTH))
+  `PDC_ASSERT_KNOWN(RowCmdKnown, row_cmd_o.valid)
+  `PDC_ASSERT_KNOWN(CasCmdKnown, cas_cmd_o.valid)
+  `PDC_COVER(CasAndRowTogether, cas_cmd_o.valid && row_cmd_o.valid)
+  `PDC_COVER(NewEntryAct,
+             new_q.valid && row_cmd_o.valid && (row_cmd_o.op == CMD_ACT) && (bank_index(
+             new_q.req.addr) == {row_cmd_o.rank, row_cmd_o.bg, row_cmd_o.bank}))
+  `PDC_COVER(WriteModeEntered, write_mode)
 
 endmodule

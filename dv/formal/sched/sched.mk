@@ -1,0 +1,11 @@
+# =============================================================================
+# sched.mk : age-bound proof of the scheduler
+# =============================================================================
+
+SCHED_FORMAL_DIR := $(BUILD_DIR)/formal/sched
+SBY              ?= sby
+
+.PHONY: formal-sched
+formal-sched:
+	@mkdir -p $(SCHED_FORMAL_DIR)
+	$(SBY) -f --prefix $(SCHED_FORMAL_DIR)/sched dv/formal/sched/sched.sby

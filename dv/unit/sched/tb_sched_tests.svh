@@ -1,0 +1,563 @@
+// =============================================================================
+// tb_sched_tests.svh : directed and random tests of the scheduler bench
+// =============================================================================
+
+// =============================================================================
+// Background traffic
+// =============================================================================
+
+bit stream_on = 1'b0;
+
+// Best-effort row hits to one bank, one every four clocks
+task automatic hit_stream(dram_addr_t addr);
+  int col;
+  col = 64;
+  while (stream_on) begin
+    dram_addr_t a;
+    a     = addr;
+    a.col = BurstColWidth'(col);
+    col   = (col + 1) % 128;
+    if (pending.size() < 2) void'(push_request(1'b0, 1'b0, 1'b0, a));
+    clocks(4);
+  end
+endtask
+
+// Writes that keep the write queue at its high watermark
+task automatic write_stream();
+  while (stream_on) begin
+    if (int'(wq_count) + pending.size() < QUEUE_DEPTH - 2 && free_ids.size() > 8) begin
+      dram_addr_t a;
+      a = random_addr(2, BankGroups, 2);
+      if (!write_outstanding(a)) void'(push_request(1'b1, 1'b0, 1'b0, a));
+    end
+    retire_issued();
+    clocks(1);
+  end
+endtask
+
+// Reads held in one bank so that a read is always waiting
+function automatic void park_reads(dram_addr_t addr, int count);
+  force_off_rd[bank_of(addr)] = 1'b1;
+  for (int i = 0; i < count; i++) begin
+    dram_addr_t a;
+    a     = addr;
+    a.col = BurstColWidth'(100 + i);
+    void'(push_request(1'b0, 1'b0, 1'b0, a));
+  end
+endfunction
+
+// =============================================================================
+// Mode history
+// =============================================================================
+
+
+function automatic bit mode_held(longint from, longint upto);
+  longint first;
+  first = -1;
+  for (longint t = from; t <= upto; t++) begin
+    if (mode_hist.exists(t) && mode_hist[t]) begin
+      first = t;
+      break;
+    end
+  end
+  if (first < 0) return 1'b0;
+  for (longint t = first; t <= upto; t++) begin
+    if (!mode_hist[t]) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// =============================================================================
+// R9: ACT of a new read in the clock after its queue write
+// =============================================================================
+
+task automatic test_act_clock2();
+  int         id;
+  bit         seen;
+  dram_addr_t a;
+  begin_test("R9 ACT in clock 2");
+  reset_all();
+  a  = make_addr(0, 0, 1, 7, 3);
+  id = push_request(1'b0, 1'b0, 1'b0, a);
+  wait_issue(id, 100, "read");
+  seen = 1'b0;
+  foreach (row_log[i]) begin
+    if (row_log[i].op == CMD_ACT && row_log[i].bank == bank_of(
+            a
+        ) && row_log[i].row == 7 && row_log[i].t == ents[id].t_enq + 1) begin
+      seen = 1'b1;
+    end
+  end
+  if (!seen) fail("ACT not in the clock after the queue write");
+  drain(200, "R9");
+  end_test("R9 ACT in clock 2");
+endtask
+
+// =============================================================================
+// R3: entry written in the clock of a PRE to its bank
+// =============================================================================
+
+task automatic test_stale_hit();
+  dram_addr_t a;
+  dram_addr_t b;
+  int         id_b;
+  int         id_c;
+  longint     t_pre;
+  bit         seen;
+  begin_test("R3 stale row hit");
+  reset_all();
+  a = make_addr(0, 1, 2, 5, 0);
+  open_row(a);
+  clocks(30);
+  force_off_now_pre[bank_of(a)] = 1'b1;
+  b                             = a;
+  b.row                         = 9;
+  id_b                          = push_request(1'b0, 1'b0, 1'b0, b);
+  clocks(12);
+
+  // The old-row read is written in the clock the PRE issues
+  a.col             = 7;
+  id_c              = push_request(1'b0, 1'b0, 1'b0, a);
+  t_pre             = cyc + 1;
+  pre_release_bank  = bank_of(a);
+  pre_release_cycle = t_pre;
+  clocks(4);
+  if (ents[id_c].t_enq != t_pre - 1) fail("old-row read not written as planned");
+  seen = 1'b0;
+  foreach (row_log[i]) begin
+    if (row_log[i].op == CMD_PRE && row_log[i].bank == bank_of(a) && row_log[i].t == t_pre) begin
+      seen = 1'b1;
+    end
+  end
+  if (!seen) fail("PRE not in the planned clock");
+  wait_issue(id_c, DirectedBound, "old-row read");
+  wait_issue(id_b, DirectedBound, "new-row read");
+  drain(500, "R3");
+  end_test("R3 stale row hit");
+endtask
+
+// =============================================================================
+// R4 and rule 4: real-time read waiting on a write
+// =============================================================================
+
+task automatic test_rt_waits_write();
+  dram_addr_t park;
+  dram_addr_t line;
+  int         id_w;
+  int         id_r;
+  begin_test("R4 real-time read waits on a write");
+  reset_all();
+  park = make_addr(0, 1, 3, 1, 0);
+  park_reads(park, 4);
+  line = make_addr(0, 0, 1, 2, 8);
+  id_w = push_request(1'b1, 1'b0, 1'b0, line);
+  clocks(30);
+  if (ents[id_w].issued || status.write_mode) fail("write drained without a reason");
+  id_r = push_request(1'b0, 1'b1, 1'b0, line);
+  wait_issue(id_r, DirectedBound, "real-time read");
+  if (!(issue_time(id_w) >= 0 && issue_time(id_w) < issue_time(id_r))) begin
+    fail("real-time read before its write");
+  end
+  if (!mode_held(ents[id_r].t_enq, issue_time(id_w))) fail("write mode not held for the write");
+  force_off_rd[bank_of(park)] = 1'b0;
+  drain(500, "R4");
+  end_test("R4 real-time read waits on a write");
+endtask
+
+task automatic test_urgent_holds_write_mode();
+  dram_addr_t park;
+  dram_addr_t line;
+  int         id_w;
+  int         id_r;
+  begin_test("Rule 4 urgent write holds write mode");
+  reset_all();
+  cfg_req.wq_low = 6'd4;
+  park           = make_addr(0, 1, 3, 1, 0);
+  park_reads(park, 4);
+  line                        = make_addr(0, 0, 1, 3, 5);
+  force_off_wr[bank_of(line)] = 1'b1;
+  id_w                        = push_request(1'b1, 1'b0, 1'b0, line);
+  clocks(20);
+  id_r = push_request(1'b0, 1'b0, 1'b0, line);
+  clocks(40);
+  force_off_wr[bank_of(line)] = 1'b0;
+  wait_issue(id_w, DirectedBound, "urgent write");
+  if (!mode_held(ents[id_r].t_enq, issue_time(id_w))) fail("write mode left before the WRITE");
+  begin
+    longint first;
+    first = -1;
+    for (longint t = ents[id_r].t_enq; t < ents[id_r].t_enq + 10; t++) begin
+      if (first < 0 && mode_hist.exists(t) && mode_hist[t]) first = t;
+    end
+    if (first < 0) fail("write mode not entered within 10 clocks of the dependency");
+  end
+  wait_issue(id_r, DirectedBound, "dependent read");
+  force_off_rd[bank_of(park)] = 1'b0;
+  drain(500, "Rule 4");
+  end_test("Rule 4 urgent write holds write mode");
+endtask
+
+// =============================================================================
+// R5: merge READs in both modes
+// =============================================================================
+
+task automatic test_merge_both_modes();
+  int         merges_in_write;
+  int         merges_in_read;
+  int         id_w;
+  dram_addr_t park;
+  begin_test("R5 merge READs in both modes");
+  reset_all();
+  cfg_req.dm_en = 1'b0;
+  for (int i = 0; i < 24; i++) begin
+    dram_addr_t a;
+    a = make_addr(0, i % BankGroups, (i / 2) % 4, i / 8, i);
+    void'(push_request(1'b1, 1'b0, 1'b1, a));
+  end
+  drain(3000, "R5 write drain");
+  merges_in_write = 0;
+  foreach (cas_log[i]) if (cas_log[i].merge && cas_log[i].write_mode) merges_in_write++;
+  if (merges_in_write == 0) fail("no merge READ in write mode");
+
+  reset_all();
+  cfg_req.dm_en = 1'b0;
+  park          = make_addr(0, 1, 3, 1, 0);
+  park_reads(park, 4);
+  id_w = push_request(1'b1, 1'b0, 1'b1, make_addr(0, 0, 2, 4, 6));
+  clocks(80);
+  merges_in_read = 0;
+  foreach (cas_log[i]) if (cas_log[i].merge && !cas_log[i].write_mode) merges_in_read++;
+  if (merges_in_read == 0) fail("no merge READ in read mode");
+  force_off_rd[bank_of(park)] = 1'b0;
+  wait_issue(id_w, 2000, "partial write");
+  drain(500, "R5 read mode");
+  end_test("R5 merge READs in both modes");
+endtask
+
+// =============================================================================
+// R6: expired entries of one bank
+// =============================================================================
+
+task automatic test_age_block();
+  dram_addr_t a;
+  int         ids  [4];
+  int         id_w;
+  int         id_r;
+  begin_test("R6 age block deadlock");
+  reset_all();
+  cfg_req.rd_age_limit     = 12'd8;
+  a                        = make_addr(0, 1, 0, 3, 0);
+  force_off_rd[bank_of(a)] = 1'b1;
+  for (int i = 0; i < 4; i++) begin
+    a.col  = BurstColWidth'(i);
+    ids[i] = push_request(1'b0, 1'b0, 1'b0, a);
+  end
+  clocks(40);
+  force_off_rd[bank_of(a)] = 1'b0;
+  foreach (ids[i]) wait_issue(ids[i], DirectedBound, "expired read of one bank");
+
+  // An expired read holds the bank while its write is still queued
+  cfg_req.wr_age_limit     = 12'd4095;
+  a                        = make_addr(0, 0, 2, 4, 10);
+  force_off_wr[bank_of(a)] = 1'b1;
+  id_w                     = push_request(1'b1, 1'b0, 1'b0, a);
+  id_r                     = push_request(1'b0, 1'b0, 1'b0, a);
+  clocks(40);
+  force_off_wr[bank_of(a)] = 1'b0;
+  wait_issue(id_r, DirectedBound, "expired dependent read");
+  if (!(issue_time(id_w) >= 0 && issue_time(id_w) < issue_time(id_r))) begin
+    fail("expired read before its write");
+  end
+  drain(500, "R6");
+  end_test("R6 age block deadlock");
+endtask
+
+// =============================================================================
+// R7 and rule 5: real-time preparation against a row-hit stream
+// =============================================================================
+
+function automatic void check_reservation(int bank, logic [15:0] row, longint from, longint upto,
+                                          int holder, int exempt);
+  foreach (row_log[i]) begin
+    if (row_log[i].bank == bank && row_log[i].t > from && row_log[i].t < upto) begin
+      if (row_log[i].op == CMD_ACT && row_log[i].row != row) fail("ACT of another row");
+    end
+  end
+  foreach (cas_log[i]) begin
+    if (cas_log[i].bank == bank && cas_log[i].t > from && cas_log[i].t <= upto &&
+        cas_log[i].id != holder && cas_log[i].id != exempt) begin
+      fail($sformatf("CAS of entry %0d inside the reservation", cas_log[i].id));
+    end
+  end
+endfunction
+
+task automatic test_rt_prep(bit with_write);
+  dram_addr_t hot;
+  dram_addr_t target;
+  int         id_r;
+  int         id_w;
+  string      name;
+  name = with_write ? "Rule 5 reservation with its write" : "R7 real-time preparation";
+  begin_test(name);
+  reset_all();
+  hot = make_addr(0, 0, 3, 1, 0);
+  open_row(hot);
+  stream_on = 1'b1;
+  fork
+    hit_stream(hot);
+  join_none
+  clocks(60);
+  target = make_addr(0, 0, 3, 6, 20);
+  id_w   = -1;
+  if (with_write) id_w = push_request(1'b1, 1'b0, 1'b0, target);
+  id_r = push_request(1'b0, 1'b1, 1'b0, target);
+  wait_issue(id_r, RtPrepBound + (with_write ? 40 : 0), "real-time read");
+  if (ents[id_r].issued) begin
+    check_reservation(bank_of(target), 6, ents[id_r].t_enq + ReserveSettle, ents[id_r].t_issue,
+                      id_r, id_w);
+  end
+  if (with_write && !(issue_time(id_w) >= 0 && issue_time(id_w) < issue_time(id_r))) begin
+    fail("real-time read before its write");
+  end
+  stream_on = 1'b0;
+  clocks(8);
+  drain(1000, name);
+  end_test(name);
+endtask
+
+// =============================================================================
+// Rule 1: the holder prepares its bank in either mode
+// =============================================================================
+
+task automatic test_holder_prepares();
+  dram_addr_t a;
+  int         id_r;
+  bit         pre_seen;
+  bit         act_seen;
+  begin_test("Rule 1 holder prepares in write mode");
+  reset_all();
+  cfg_req.rd_age_limit     = 12'd12;
+  cfg_req.wr_age_limit     = 12'd4095;
+  a                        = make_addr(0, 1, 1, 1, 0);
+  force_off_wr[bank_of(a)] = 1'b1;
+  for (int i = 0; i < QUEUE_DEPTH - 2; i++) begin
+    a.col = BurstColWidth'(i << BurstBits);
+    void'(push_request(1'b1, 1'b0, 1'b0, a));
+  end
+
+  // The read expires while the write turn is still running
+  a.row = 2;
+  a.col = 90;
+  id_r  = push_request(1'b0, 1'b0, 1'b0, a);
+  wait_issue(id_r, DirectedBound, "expired read");
+  pre_seen = 1'b0;
+  act_seen = 1'b0;
+  foreach (row_log[i]) begin
+    if (row_log[i].bank == bank_of(
+            a
+        ) && row_log[i].t > ents[id_r].t_enq && row_log[i].t < ents[id_r].t_issue &&
+            row_log[i].write_mode) begin
+      if (row_log[i].op == CMD_PRE) pre_seen = 1'b1;
+      if (row_log[i].op == CMD_ACT && row_log[i].row == 2) act_seen = 1'b1;
+    end
+  end
+  if (!pre_seen || !act_seen) fail("holder PRE and ACT not issued in write mode");
+  force_off_wr[bank_of(a)] = 1'b0;
+  drain(2000, "Rule 1");
+  end_test("Rule 1 holder prepares in write mode");
+endtask
+
+// =============================================================================
+// Rule 2: a high-class write takes a filled merge slot
+// =============================================================================
+
+task automatic test_slot_displacement();
+  dram_addr_t park;
+  dram_addr_t a;
+  int         id_h;
+  int         id_r;
+  int         waited;
+  begin_test("Rule 2 merge slot displacement");
+  reset_all();
+  cfg_req.dm_en        = 1'b0;
+  cfg_req.rd_age_limit = 12'd4095;
+  cfg_req.wr_age_limit = 12'd4095;
+  park                 = make_addr(0, 1, 3, 1, 0);
+  park_reads(park, 2);
+  a = make_addr(0, 0, 0, 1, 0);
+  for (int i = 0; i < MERGE_SLOTS; i++) begin
+    a.col = BurstColWidth'(i << BurstBits);
+    void'(push_request(1'b1, 1'b0, 1'b1, a));
+  end
+  waited = 0;
+  while (waited < 400) begin
+    int filled;
+    filled = 0;
+    for (int s = 0; s < MERGE_SLOTS; s++) if (slot_state[s] == SLOT_FILLED) filled++;
+    if (filled == MERGE_SLOTS) break;
+    clocks(1);
+    waited++;
+  end
+  if (waited >= 400) fail("merge slots not all filled");
+  if (status.write_mode) fail("write mode before the real-time read");
+  a    = make_addr(0, 0, 0, 5, 9);
+  id_h = push_request(1'b1, 1'b0, 1'b1, a);
+  id_r = push_request(1'b0, 1'b1, 1'b0, a);
+  wait_issue(id_r, DirectedBound, "real-time read");
+  if (displacements == 0) fail("no merge slot displaced");
+  if (!(issue_time(id_h) >= 0 && issue_time(id_h) < issue_time(id_r))) begin
+    fail("real-time read before its write");
+  end
+  force_off_rd[bank_of(park)] = 1'b0;
+  drain(3000, "Rule 2");
+  end_test("Rule 2 merge slot displacement");
+endtask
+
+// =============================================================================
+// Rule 3: an expired read ends a write stream
+// =============================================================================
+
+task automatic test_write_burst_limit();
+  begin_test("Rule 3 write burst limit");
+  reset_all();
+  cfg_req.rd_age_limit = 12'd32;
+  cfg_req.wr_age_limit = 12'd4095;
+  stream_on            = 1'b1;
+  fork
+    write_stream();
+  join_none
+  clocks(100);
+  for (int n = 0; n < 4; n++) begin
+    int id_r;
+    int writes;
+    id_r = push_request(1'b0, 1'b0, 1'b0, make_addr(0, 1, 2, 7 + n, n));
+    wait_issue(id_r, DirectedBound, "expired read in a write stream");
+    writes = 0;
+    foreach (cas_log[i]) begin
+      if (cas_log[i].op == CMD_WR && cas_log[i].t > ents[id_r].t_enq + 32 + 3 &&
+          cas_log[i].t < ents[id_r].t_issue) begin
+        writes++;
+      end
+    end
+    if (writes > WriteBurstLimit) fail($sformatf("%0d WRITEs after the read expired", writes));
+    clocks(50);
+  end
+  stream_on = 1'b0;
+  clocks(4);
+  drain(3000, "Rule 3");
+  end_test("Rule 3 write burst limit");
+endtask
+
+// =============================================================================
+// Bank-group alternation at tCCD_S
+// =============================================================================
+
+task automatic test_bank_group_stream();
+  int   ids          [$];
+  int   alternations;
+  int   gaps_two;
+  int   pairs;
+  log_t stream       [$];
+  begin_test("Bank-group stream at tCCD_S");
+  reset_all();
+  open_row(make_addr(0, 0, 0, 2, 126));
+  open_row(make_addr(0, 1, 0, 2, 126));
+  for (int i = 0; i < 64; i++)
+    ids.push_back(push_request(1'b0, 1'b0, 1'b0, make_addr(0, i % 2, 0, 2, i / 2)));
+  foreach (ids[i]) wait_issue(ids[i], 1000, "stream read");
+  foreach (cas_log[i]) begin
+    foreach (ids[k]) if (cas_log[i].id == ids[k]) stream.push_back(cas_log[i]);
+  end
+  alternations = 0;
+  gaps_two     = 0;
+  pairs        = 0;
+  for (int i = 9; i < stream.size(); i++) begin
+    pairs++;
+    if ((stream[i].bank >> 2) != (stream[i-1].bank >> 2)) alternations++;
+    if (stream[i].t - stream[i-1].t == 2) gaps_two++;
+  end
+  $display("  stream: %0d of %0d CAS pairs alternate, %0d two clocks apart", alternations, pairs,
+           gaps_two);
+  if (alternations != pairs) fail("bank groups do not alternate");
+  if (gaps_two * 10 < pairs * 9) fail("stream slower than one CAS every two clocks");
+  drain(200, "stream");
+  end_test("Bank-group stream at tCCD_S");
+endtask
+
+// =============================================================================
+// Random traffic
+// =============================================================================
+
+task automatic test_random(bit dm_off, int count, string name);
+  dram_addr_t recent [$];
+  int         pushed;
+  begin_test(name);
+  reset_all();
+  cfg_req.dm_en        = !dm_off;
+  cfg_req.rd_age_limit = 12'd128;
+  cfg_req.wr_age_limit = 12'd256;
+  drop_pct             = 10;
+  fifo_busy_pct        = 10;
+  progress_checked     = 1'b1;
+  age_bound_on         = 1'b1;
+  pushed               = 0;
+  fork
+    begin
+      while (pushed < count) begin
+        clocks(400 + $urandom_range(400));
+        if (!maint_busy) refresh($urandom_range(RANKS - 1));
+      end
+    end
+  join_none
+  while (pushed < count) begin
+    if (pending.size() < 3 && free_ids.size() > 16 && $urandom_range(99) < 25) begin
+      bit         write;
+      dram_addr_t a;
+      write = $urandom_range(99) < 40;
+      a     = random_addr(4, BankGroups, 4);
+      if (!write && recent.size() != 0 && $urandom_range(99) < 15) begin
+        a = recent[$urandom_range(recent.size()-1)];
+      end
+      if (write) begin
+        recent.push_back(a);
+        if (recent.size() > 8) void'(recent.pop_front());
+      end
+      void'(push_request(
+          write, !write && $urandom_range(99) < 5, write && $urandom_range(99) < 30, a
+      ));
+      pushed++;
+    end
+    if (pushed % 64 == 0) retire_issued();
+    clocks(1);
+  end
+  drain(ProgressBound * 2, name);
+  wait (!maint_busy);
+  $display("  longest queue write to CAS: %0d clocks, %0d merge slot displacements", max_latency,
+           displacements);
+  end_test(name);
+endtask
+
+// =============================================================================
+// Run
+// =============================================================================
+
+initial begin
+  rst_n = 1'b0;
+  test_act_clock2();
+  test_stale_hit();
+  test_rt_waits_write();
+  test_urgent_holds_write_mode();
+  test_merge_both_modes();
+  test_age_block();
+  test_rt_prep(1'b0);
+  test_rt_prep(1'b1);
+  test_holder_prepares();
+  test_slot_displacement();
+  test_write_burst_limit();
+  test_bank_group_stream();
+  test_random(1'b0, 4000, "Random traffic, DM on");
+  test_random(1'b1, 4000, "Random traffic, DM off");
+  $display("sched: %0d passed, %0d failed", passed, failed);
+  if (failed != 0) $fatal(1, "sched: failures");
+  $finish;
+end

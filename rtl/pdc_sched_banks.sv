@@ -1,0 +1,270 @@
+// =============================================================================
+// pdc_sched_banks.sv : bank table, bank reservations and bank summaries
+// =============================================================================
+
+module pdc_sched_banks
+  import pdc_pkg::*;
+  import pdc_sched_pkg::*;
+#(
+    parameter int unsigned DEVICE_WIDTH = 16,
+    parameter int unsigned RANKS        = 1,
+    parameter int unsigned QUEUE_DEPTH  = 32
+) (
+    input logic   clk_i,
+    input logic   rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input issue_t issue_i,
+
+    // Reservation requests. A write holder has no dependency.
+    input hold_req_t rt_req_i,
+    input hold_req_t rd_exp_req_i,
+    input hold_req_t wr_exp_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Queue entries
+    input logic [QUEUE_DEPTH-1:0]                  rd_valid_i,
+    input logic [QUEUE_DEPTH-1:0][BankIdWidth-1:0] rd_bank_i,
+    input logic [QUEUE_DEPTH-1:0]                  rd_hit_ready_i,
+    input logic [QUEUE_DEPTH-1:0]                  wr_valid_i,
+    input logic [QUEUE_DEPTH-1:0][BankIdWidth-1:0] wr_bank_i,
+    input logic [QUEUE_DEPTH-1:0]                  wr_hit_ready_i,
+    input logic [QUEUE_DEPTH-1:0]                  wr_hit_merge_i,
+    input logic [QUEUE_DEPTH-1:0]                  wr_merge_need_i,
+
+    // Lookup for a request from map_arb
+    input  logic [BankIdWidth-1:0] req_bank_i,
+    output logic                   req_closed_o,
+    output logic                   req_held_o,
+    output logic                   req_need_rd_o,
+    output logic                   req_need_wr_o,
+
+    // Lookup for the entry being written into a queue
+    input  logic [BankIdWidth-1:0] new_bank_i,
+    output logic                   new_open_o,
+    output logic [   RowWidth-1:0] new_row_o,
+
+    // Reservations and summaries
+    output holder_t [BankIds-1:0] holder_o,
+    output logic    [BankIds-1:0] open_o,
+    output logic    [BankIds-1:0] need_rd_o,
+    output logic    [BankIds-1:0] need_wr_o,
+    output logic    [BankIds-1:0] hit_rd_o,
+    output logic    [BankIds-1:0] hit_wr_o,
+    output logic    [BankIds-1:0] hit_merge_o
+);
+
+  `include "pdc_assert.svh"
+
+  localparam int unsigned BankGroups = 1 << bg_bits(DEVICE_WIDTH);
+
+  function automatic logic bank_used(input int unsigned bank);
+    return ((bank >> (BgWidth + BankWidth)) < RANKS) &&
+        (((bank >> BankWidth) & ((1 << BgWidth) - 1)) < BankGroups);
+  endfunction
+
+  // ===========================================================================
+  // Bank table
+  // ===========================================================================
+
+  logic [BankIds-1:0]               open_q;
+  logic [BankIds-1:0][RowWidth-1:0] row_q;
+
+  for (genvar b = 0; b < BankIds; b++) begin : g_bank
+    if (bank_used(b)) begin : g_used
+      localparam logic [BankIdWidth-1:0] Bank = BankIdWidth'(unsigned'(b));
+      logic hit_bank;
+      logic close_rank;
+
+      assign hit_bank = issue_i.row_valid && (issue_i.row_bank == Bank);
+      assign close_rank = issue_i.row_valid && closes_rank(
+          issue_i.row_op
+      ) && (issue_i.row_rank == Bank[BankIdWidth-1-:RankWidth]);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          open_q[b] <= 1'b0;
+          row_q[b]  <= '0;
+        end else if (hit_bank && (issue_i.row_op == CMD_ACT)) begin
+          open_q[b] <= 1'b1;
+          row_q[b]  <= issue_i.row_addr;
+        end else if ((hit_bank && (issue_i.row_op == CMD_PRE)) || close_rank) begin
+          open_q[b] <= 1'b0;
+        end
+      end
+
+      `PDC_ASSERT(ActToClosedBank, (hit_bank && (issue_i.row_op == CMD_ACT)) |-> !open_q[b])
+      `PDC_ASSERT(PreToOpenBank, (hit_bank && (issue_i.row_op == CMD_PRE)) |-> open_q[b])
+    end else begin : g_unused
+      assign open_q[b] = 1'b0;
+      assign row_q[b]  = '0;
+    end
+  end
+
+  assign open_o = open_q;
+
+  // ===========================================================================
+  // Reservations
+  // ===========================================================================
+
+  holder_t [BankIds-1:0] holder_q;
+  logic                  turn_write_q;
+  logic                  turn_write_d;
+
+  always_comb begin
+    turn_write_d = turn_write_q;
+    if (rd_exp_req_i.valid && wr_exp_req_i.valid && (rd_exp_req_i.bank == wr_exp_req_i.bank) &&
+        !holder_q[rd_exp_req_i.bank].valid) begin
+      turn_write_d = !turn_write_q;
+    end
+  end
+
+  for (genvar b = 0; b < BankIds; b++) begin : g_holder
+    if (bank_used(b)) begin : g_used
+      localparam logic [BankIdWidth-1:0] Bank = BankIdWidth'(unsigned'(b));
+      holder_t holder_d;
+      logic    rd_issued;
+      logic    rt_grant;
+      logic    rd_grant;
+      logic    wr_grant;
+
+      always_comb begin
+        holder_d = holder_q[b];
+
+        // Release on the holder's own CAS
+        if (issue_i.cas_valid && !issue_i.cas_merge_read &&
+            (issue_i.cas_bank == Bank) && holder_q[b].valid &&
+            (holder_q[b].write == issue_i.cas_write_queue) &&
+            (holder_q[b].index == issue_i.cas_index)) begin
+          holder_d.valid = 1'b0;
+        end
+
+        // The write the holder waits for has issued
+        if (issue_i.cas_valid && issue_i.cas_write_queue && !issue_i.cas_merge_read &&
+            (issue_i.cas_bank == Bank) && !holder_q[b].write &&
+            (holder_q[b].dep_index == issue_i.cas_index)) begin
+          holder_d.dep_valid = 1'b0;
+        end
+
+        // Grants. A real-time read takes the bank from an age holder. No grant
+        // goes to an entry that leaves in this clock.
+        rd_issued = issue_i.cas_valid && !issue_i.cas_write_queue;
+        rt_grant = rt_req_i.valid && (rt_req_i.bank == Bank) &&
+            !(holder_q[b].valid && holder_q[b].rt) &&
+            !(rd_issued && (issue_i.cas_index == rt_req_i.index));
+        rd_grant = rd_exp_req_i.valid && (rd_exp_req_i.bank == Bank) &&
+            !holder_q[b].valid && !(rd_issued && (issue_i.cas_index == rd_exp_req_i.index));
+        wr_grant = wr_exp_req_i.valid && (wr_exp_req_i.bank == Bank) &&
+            !holder_q[b].valid &&
+            !(issue_i.cas_valid && issue_i.cas_write_queue && !issue_i.cas_merge_read &&
+              (issue_i.cas_index == wr_exp_req_i.index));
+        if (rd_grant && wr_grant) begin
+          rd_grant = !turn_write_q;
+          wr_grant = turn_write_q;
+        end
+
+        if (rt_grant) begin
+          holder_d           = '0;
+          holder_d.valid     = 1'b1;
+          holder_d.rt        = 1'b1;
+          holder_d.index     = rt_req_i.index;
+          holder_d.dep_valid = rt_req_i.dep_valid;
+          holder_d.dep_index = rt_req_i.dep_index;
+        end else if (rd_grant) begin
+          holder_d           = '0;
+          holder_d.valid     = 1'b1;
+          holder_d.index     = rd_exp_req_i.index;
+          holder_d.dep_valid = rd_exp_req_i.dep_valid;
+          holder_d.dep_index = rd_exp_req_i.dep_index;
+        end else if (wr_grant) begin
+          holder_d       = '0;
+          holder_d.valid = 1'b1;
+          holder_d.write = 1'b1;
+          holder_d.index = wr_exp_req_i.index;
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          holder_q[b] <= '0;
+        end else begin
+          holder_q[b] <= holder_d;
+        end
+      end
+
+      `PDC_ASSERT(HolderIsValidEntry,
+                  holder_q[b].valid |->
+                  (holder_q[b].write ? wr_valid_i[holder_q[b].index] :
+                                       rd_valid_i[holder_q[b].index]))
+      `PDC_ASSERT(HolderInItsBank,
+                  holder_q[b].valid |->
+                  ((holder_q[b].write ? wr_bank_i[holder_q[b].index] :
+                                        rd_bank_i[holder_q[b].index]) == Bank))
+    end else begin : g_unused
+      assign holder_q[b] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_write_q <= 1'b0;
+    end else begin
+      turn_write_q <= turn_write_d;
+    end
+  end
+
+  assign holder_o = holder_q;
+
+  // ===========================================================================
+  // Bank summaries
+  // ===========================================================================
+
+  logic [BankIds-1:0] need_rd_d;
+  logic [BankIds-1:0] need_wr_d;
+  logic [BankIds-1:0] hit_rd_d;
+  logic [BankIds-1:0] hit_wr_d;
+  logic [BankIds-1:0] hit_merge_d;
+
+  always_comb begin
+    need_rd_d   = '0;
+    need_wr_d   = '0;
+    hit_rd_d    = '0;
+    hit_wr_d    = '0;
+    hit_merge_d = '0;
+    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+      need_rd_d[rd_bank_i[e]] |= rd_valid_i[e];
+      hit_rd_d[rd_bank_i[e]] |= rd_hit_ready_i[e];
+      need_rd_d[wr_bank_i[e]] |= wr_merge_need_i[e];
+      need_wr_d[wr_bank_i[e]] |= wr_valid_i[e];
+      hit_wr_d[wr_bank_i[e]] |= wr_hit_ready_i[e];
+      hit_merge_d[wr_bank_i[e]] |= wr_hit_merge_i[e];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      need_rd_o   <= '0;
+      need_wr_o   <= '0;
+      hit_rd_o    <= '0;
+      hit_wr_o    <= '0;
+      hit_merge_o <= '0;
+    end else begin
+      need_rd_o   <= need_rd_d;
+      need_wr_o   <= need_wr_d;
+      hit_rd_o    <= hit_rd_d;
+      hit_wr_o    <= hit_wr_d;
+      hit_merge_o <= hit_merge_d;
+    end
+  end
+
+  // ===========================================================================
+  // Lookups
+  // ===========================================================================
+
+  assign req_closed_o  = !open_q[req_bank_i];
+  assign req_held_o    = holder_q[req_bank_i].valid;
+  assign req_need_rd_o = need_rd_o[req_bank_i];
+  assign req_need_wr_o = need_wr_o[req_bank_i];
+  assign new_open_o    = open_q[new_bank_i];
+  assign new_row_o     = row_q[new_bank_i];
+
+endmodule

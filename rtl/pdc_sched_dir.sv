@@ -1,0 +1,116 @@
+// =============================================================================
+// pdc_sched_dir.sv : read and write mode control
+// =============================================================================
+
+module pdc_sched_dir
+  import pdc_pkg::*;
+  import pdc_sched_pkg::*;
+#(
+    parameter int unsigned WRITE_BURST_LIMIT = 16,
+    parameter int unsigned TURN_CLOCKS       = 64
+) (
+    input logic   clk_i,
+    input logic   rst_ni,
+    // Shared structs, of which direction control reads a few fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t   cfg_i,
+    input issue_t issue_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic [QueueCountWidth-1:0] rq_count_i,
+    input logic [QueueCountWidth-1:0] wq_count_i,
+    input logic                       rt_eligible_i,
+    input logic                       rd_expired_i,
+    input logic                       wr_hold_i,
+
+    output logic write_mode_o
+);
+
+  `include "pdc_assert.svh"
+
+  localparam int unsigned CountWidth = $clog2(TURN_CLOCKS + 1);
+
+  // ===========================================================================
+  // Registered inputs
+  // ===========================================================================
+
+  logic rt_eligible_q;
+  logic rd_expired_q;
+  logic wr_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rt_eligible_q <= 1'b0;
+      rd_expired_q  <= 1'b0;
+      wr_hold_q     <= 1'b0;
+    end else begin
+      rt_eligible_q <= rt_eligible_i;
+      rd_expired_q  <= rd_expired_i;
+      wr_hold_q     <= wr_hold_i;
+    end
+  end
+
+  // ===========================================================================
+  // Turn counters
+  // ===========================================================================
+
+  logic                  write_mode_q;
+  logic                  write_mode_d;
+  logic [CountWidth-1:0] turn_cas_q;
+  logic [CountWidth-1:0] turn_clocks_q;
+  logic                  mode_cas;
+  logic                  turn_done;
+
+  assign mode_cas = issue_i.cas_valid && !issue_i.cas_merge_read &&
+      (issue_i.cas_write_queue == write_mode_q);
+  assign turn_done = (turn_cas_q >= CountWidth'(WRITE_BURST_LIMIT)) ||
+      (turn_clocks_q >= CountWidth'(TURN_CLOCKS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_cas_q    <= '0;
+      turn_clocks_q <= '0;
+    end else if (write_mode_d != write_mode_q) begin
+      turn_cas_q    <= '0;
+      turn_clocks_q <= '0;
+    end else begin
+      if (mode_cas && !turn_done) turn_cas_q <= turn_cas_q + 1'b1;
+      if (turn_clocks_q < CountWidth'(TURN_CLOCKS)) turn_clocks_q <= turn_clocks_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Mode
+  // ===========================================================================
+
+  logic read_waiting;
+  logic write_waiting;
+  logic leave_write;
+  logic enter_write;
+
+  assign read_waiting = (rq_count_i != '0);
+  assign write_waiting = (wq_count_i != '0);
+
+  // An expired read keeps read mode for its own turn, so a write that holds
+  // write mode cannot starve it, and the two directions take turns.
+  assign leave_write = rt_eligible_q || !write_waiting || (rd_expired_q && turn_done) ||
+      (!wr_hold_q && read_waiting && (wq_count_i <= cfg_i.wq_low));
+
+  assign enter_write = !rt_eligible_q && write_waiting && !(rd_expired_q && !turn_done) &&
+      (wr_hold_q || (wq_count_i >= cfg_i.wq_high) || !read_waiting);
+
+  assign write_mode_d = write_mode_q ? !leave_write : enter_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_mode_q <= 1'b0;
+    end else begin
+      write_mode_q <= write_mode_d;
+    end
+  end
+
+  assign write_mode_o = write_mode_q;
+
+  `PDC_ASSERT(TurnBounded, turn_cas_q <= CountWidth'(WRITE_BURST_LIMIT))
+
+endmodule

@@ -1,0 +1,186 @@
+===============================================================================
+Plasencia-DDRC Design Review
+===============================================================================
+
+1. Findings
+===========
+
+The plan was reviewed before design work by working concrete cases through
+it: operations that meet on the same state, full queues, errors and resets in
+mid-operation, and its timing and latency budgets. Every finding below was
+shown with a failing case and the plan was changed. The last column names the
+test or run that exercises the case in this project.
+
+1.1 First review
+----------------
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A READ on phase 1 loads tCCD_S = 4 as a plain count, and the next READ
+       two clocks later sees 2 on phase 1 and waits a third clock, so a
+       stream reaches only 67 percent of the bus. Loading T - 2 instead lets
+       a PRE on phase 0 follow a READ on phase 1 by tRTP - 1.
+     - high
+     - A command on phase q loads T + q - 2, and phase p is legal when the
+       counter is at most p.
+     - ``unit-timing`` (phase-1 READ stream); system test ``r1``; ``target3``
+   * - R2
+     - A WRITE to one bank group is followed two clocks later by a READ to
+       the other, which passes tWTR_S = 3 although the DRAM needs
+       CWL + 4 + tWTR_S = 18 clocks.
+     - high
+     - Write-to-read counters load CWL + 4 + tWTR_S or tWTR_L.
+     - ``unit-timing``; system test ``r2``; device model write-to-read check
+   * - R3
+     - PRE to bank b issues in clock t while a read of the old row is written
+       into the queue. The entry copies row-hit = 1 from the bank table and
+       issues a READ to a closed bank at t + 2.
+     - high
+     - An entry written in the clock of a row command to its bank takes its
+       row-hit bit from that command.
+     - ``unit-sched`` case "R3 stale row hit"; pick model (``make model``)
+   * - R4
+     - A real-time read depends on an urgent write. Urgency starts write
+       mode, the waiting real-time read ends it at once, the write never
+       issues and the real-time port hangs.
+     - high
+     - Only a real-time read eligible for its CAS ends write mode, and the
+       write it depends on holds write mode until its WRITE.
+     - ``unit-sched`` case "R4 real-time read waits on a write"
+   * - R5
+     - DM off, 24 partial writes reach the high watermark. Four merge slots
+       fill, and write mode holds 20 unmerged writes that cannot issue and
+       never falls to the low watermark.
+     - high
+     - Merge READs are eligible in either mode.
+     - ``unit-sched`` case "R5 merge READs in both modes"; system tests ``partial_race``, ``target2_rmw``
+   * - R6
+     - Four DQ 16 bursts of one line expire together and each blocks the
+       others' CAS, or an expired read blocks the CAS of the write it depends
+       on.
+     - high
+     - Only the oldest expired entry of a bank reserves it, and the write it
+       depends on is exempt.
+     - ``unit-sched`` case "R6 age block deadlock"
+   * - R7
+     - A real-time read needs row X in a bank streaming best-effort row hits,
+       and tRTP keeps pushing its PRE out. An expired entry and the real-time
+       read can also take turns opening the bank every tRC.
+     - high
+     - While the real-time read needs its bank, no other entry issues ACT or
+       CAS to that bank, and the real-time read is exempt from the age
+       reservation.
+     - ``unit-sched`` case "R7 real-time preparation"; ``target2``
+   * - R8
+     - k partial writes to one line each need a merge READ and a WRITE in
+       opposite modes, about 43 clocks each, and a real-time read of that
+       line waits k times that.
+     - high
+     - At most one write per line is queued. A second write stays unanswered
+       in its port buffer and makes the queued one urgent.
+     - ``unit-map_arb`` (lookup hold, one queued write per line); hazard model (``make model``)
+   * - R9
+     - Arbitration, map, a 32-entry compare and reduce and a stage-1 ranking
+       in clock 1 of target 1 add to about 22 logic levels, about 2.9 ns
+       against 1.875 ns.
+     - high
+     - Clock 1 writes the queue and looks up the closed-bank bit only. Stage
+       2 takes the new entry as an ACT-only candidate in clock 2 while the
+       hazard reduce settles.
+     - ``unit-sched`` case "R9 ACT in clock 2"; ``target1`` (AR to ACTIVATE)
+   * - R10
+     - Six refreshes owed and the postpone limit lowered to 2 at run time
+       force four refreshes back to back, which breaks the single
+       maintenance window of the real-time bound.
+     - medium
+     - The refresh limits are static registers.
+     - system test ``r10``; ``unit-csr`` (static registers refused while running)
+   * - R11
+     - A run-time MR0 write with the DLL-reset bit set restarts admission
+       after tMOD, and a READ follows 30 clocks later, long before tDLLK.
+     - medium
+     - An MR0 write with bit 8 set loads the rank's READ block with tDLLK.
+     - system test ``r11``; device model tDLLK check
+   * - R12
+     - tREFI 8324 at 0.9375 ns is 7803.75 ns, over the 7.8 us maximum, and
+       tWR 18 and tRTP 9 divide the MR0 clock fields by tCK a second time.
+     - medium
+     - Reset values tREFI 8320, tWR 16 and tRTP 8.
+     - top-level test ``reg_access``; ``unit-csr`` reset values
+
+1.2 Second review
+-----------------
+
+A second reading of the plan found the cases below. They are numbered S1 to
+S6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - In write mode the remaining writes hit the open row 1 of bank 0. A
+       real-time read of row 5 reserves bank 0, which stops the writes, but
+       the direction rule bars its PRE because writes need the bank. The
+       queue never falls to the low watermark and nothing issues again.
+     - high
+     - The reservation holder may issue its PRE and ACT in either mode,
+       whatever entries of the current mode need the bank.
+     - ``unit-sched`` case "Rule 1 holder prepares in write mode"
+   * - S2
+     - DM off. Four partial writes to row 1 of bank 0 hold every merge slot.
+       A real-time read of row 5 depends on a partial write W of the same
+       line, which has no slot. The holders need row 1 and the real-time
+       read keeps reopening row 5, forever.
+     - high
+     - A write that holds a reservation, or that the holder depends on, may
+       take a filled slot from a lower-class write, which repeats its merge
+       READ later.
+     - ``unit-sched`` case "Rule 2 merge slot displacement"
+   * - S3
+     - Two ports stream full-line writes at one line per clock, faster than
+       the DRAM drains them. Write mode never reaches the low watermark, and
+       an age-expired read waits as long as the writes last.
+     - high
+     - An age-expired read ends write mode after a bounded number of WRITEs,
+       and expired reads and writes take turns.
+     - ``unit-sched`` case "Rule 3 write burst limit"
+   * - S4
+     - One write below the low watermark is made urgent by a read of its
+       line, but reads from other ports end write mode at once, and every
+       READ restarts its read-to-write turnaround.
+     - medium
+     - Every urgent or age-expired write holds write mode until its WRITE
+       has issued, except against an eligible real-time read.
+     - ``unit-sched`` case "Rule 4 urgent write holds write mode"
+   * - S5
+     - The real-time read's ACT issues during a write drain. Before its READ
+       becomes legal, tRAS ends and a best-effort read that misses in the
+       bank precharges it, so preparation repeats.
+     - high
+     - The reservation lasts until the holder's CAS has issued and bars
+       other entries' PRE too, except the write the holder depends on.
+     - ``unit-sched`` case "Rule 5 reservation with its write"; system test ``refresh_drain``
+   * - S6
+     - The real-time port issues eight single-line reads to eight rows of one
+       bank. The eighth waits about 7 x tRC, and the bound counts each term
+       once.
+     - high
+     - The real-time port holds at most ``RT_MAX_LINES`` lines in flight,
+       and the bound adds the service of the earlier lines.
+     - ``target2`` (four real-time lines in flight); ``unit-axi_port`` real-time line limit

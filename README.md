@@ -1,0 +1,132 @@
+# Plasencia-DDRC
+
+Plasencia-DDRC is a DDR4 SDRAM controller in SystemVerilog for one channel of
+DQ 16 to 64 bits built from x16 or x8 devices, one or two ranks, at
+DDR4-2133. Up to four AXI4 ports share the channel through a bank-group-aware
+reordering scheduler, and one of them can be given a bounded read latency.
+The controller ends at a DFI 1:2 PHY interface and runs on one clock at half
+the memory clock (533 MHz).
+
+```
+             +-------------+    +---------+    +-----------+    +--------+
+ AXI4 x4 --->| pdc_axi_port|--->| pdc_map |--->| pdc_sched |--->| pdc_dfi|---> DFI 1:2
+             | rd/wr buffer|    |  _arb   |    | queues,   |    |        |<--- read data
+             +------+------+    +---------+    | 2-stage   |    +---+----+
+                    ^                          | pick      |        |
+                    |        +--------------+  +-----+-----+        |
+                    +--------| pdc_datapath |<------------------------+
+                             | DM, DBI, RMW |        |  ^
+                             +--------------+  +-----v--+--+   +-----------+
+ APB4 ------> pdc_csr ---> configuration ----->| pdc_timing|   | pdc_maint |
+                                               +-----------+   | init, ref |
+                                                               +-----------+
+```
+
+## Features
+
+- AXI4 slave ports with data four times the DQ width, INCR and WRAP bursts of
+  every length and size, narrow and unaligned transfers, per-ID read order
+  and 64-byte line splitting.
+- Three address maps selectable at run time: row-bank-column, row-column-bank
+  with the bank group lowest, and an XOR interleave.
+- Read and write queues of 8 to 32 bursts with an open-page policy, two-stage
+  first-ready pick with age limits, write drain between watermarks and bank
+  group alternation at tCCD_S.
+- A real-time port with strict priority, reserved queue entries and a bank
+  reservation that bounds its worst read latency.
+- A timing tracker with phase-exact counters for every programmed constraint.
+- Init, refresh with pull-in and postpone, ZQ short calibration,
+  self-refresh and mode-register writes with a quiesce.
+- DM or write DBI with read-modify-write for partial writes, and read DBI.
+- APB4 registers with a C header (`sw/pdc_regs.h`).
+
+The interface is specified in `doc/interface.rst` and the microarchitecture is
+described in `doc/architecture.rst`.
+
+## Builds
+
+The builds below are shipped and run in CI. Together they cover every value
+of every parameter.
+
+| Build | DQ | Device | Ranks | Queue depth | Ports |
+|---|---|---|---|---|---|
+| `default` | 64 | x16 | 1 | 32 | 4 |
+| `dq32_x8_r2` | 32 | x8 | 2 | 16 | 2 |
+| `dq16_r2_p1` | 16 | x16 | 2 | 8 | 1 |
+| `dq16_x8_d24` | 16 | x8 | 1 | 24 | 3 |
+
+## Running
+
+The test command is `make ci`, which runs `lint`, `test` and `elab` and ends
+with one summary line. `.ci/run` installs the tools it needs and calls it.
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on every build |
+| `make test` | unit testbenches and the top-level tests on fixed seeds |
+| `make elab` | Yosys elaboration with latch, loop and driver checks |
+| `make formal` | SymbiYosys proofs of the timing tracker and the age bound |
+| `make model` | Murphi models of the ordering rules (outside CI) |
+| `make mutants` | planted one-line faults against their tests |
+| `make synth` | Yosys and OpenROAD timing of the default build on ASAP7 |
+
+## Real-time read bound
+
+The bound below is derived from the reset timings before any run, term by
+term, in memory clocks (tCK). The real-time port reads one line per
+transaction with at most `RT_MAX_LINES` = 4 lines in flight, and the PHY
+model returns read data at most `tphy_rdlat` = 10 memory clocks after the
+read enable. Latency is counted from the AR handshake to RVALID of the last
+beat.
+
+| Term | Expression | tCK |
+|---|---|---|
+| Admission, pick and DFI register | 4 controller clocks | 8 |
+| One maintenance window | CWL + 4 + tWR + tRP + tRFC + tZQCS | 548 |
+| One write-to-read turnaround | CWL + 4 + tWTR_L | 23 |
+| Bank preparation | tRAS + tRP + tFAW + tRCD | 98 |
+| CAS slot | tCCD_L | 6 |
+| Read return | trddata_en + tphy_rdlat + 4 + 2 | 29 |
+| One write service for a same-line hazard | tCCD_L + RL + 4 + tphy_rdlat + (RL + 6 - CWL) + 4 + (CWL + 4 + tWTR_L) | 72 |
+| Three earlier real-time lines | 3 x (tRC + hazard write service) | 369 |
+| Total | | 1153 |
+
+The bound is 1153 tCK, which is 577 controller clocks. Target 2 prints the
+measured maximum against it and fails above it.
+
+## Measured results
+
+The figures below were printed by the system tests of `make test` (list
+`dv/tests/sys_tests.txt`) on the default build, seed 1 unless stated. Every
+figure is measured at the DFI and AXI pins of the testbench.
+
+| Figure | Requirement | Measured | Test |
+|---|---|---|---|
+| AR handshake to ACTIVATE, idle bank | at most 3 clocks | 3 clocks (48 reads, all four builds) | `target1` |
+| Last read beat DFI valid to RVALID | 1 clock | 1 clock | `target1` |
+| Same, read DBI on | 2 clocks | 2 clocks | `target1` |
+| Real-time worst read latency, three ports saturating, refresh on | at most 577 clocks | 418 (seed 1), 440 (seed 2) | `target2` |
+| Same with DM off and partial writes | at most 577 clocks | 417 | `target2_rmw` |
+| Data bus busy, sequential 64-byte reads, map mode 1 | at least 90 percent | 94.3 percent | `target3` |
+| Same stream, map mode 0 (row-bank-column) | none | 63.9 percent | `target3` |
+
+## Known issues
+
+- A read beat that arrives in the clock in which the previous transaction of
+  its ID finishes is written to the read buffer instead of bypassing it, so
+  that beat reaches RVALID two to three clocks after its DFI valid instead of
+  one. This was found by reading the port's sequencer. No test shows it yet,
+  and target 1 as measured does not meet that case.
+- A write line held by the same-line lookup also holds the writes of every
+  other port until the queued write has issued its WRITE, because
+  `pdc_map_arb` has one lookup stage. Reads are not held.
+- A WRAP read that returns to its first line takes two read-buffer slots, one
+  of them only for the record of its return visit.
+- The pick model runs three requests and leaves out refresh, rank blocks, two
+  ranks, merge-slot displacement and DM-on mode. Its liveness run did not
+  finish within five minutes (`make model`).
+- The proof of the timing tracker (`make formal`) covers one small timing set
+  on x16 devices. x8 devices and other timing values are covered by the unit
+  testbench only.
+- Verilator is two-state, so the device model's checks for unknown command,
+  address and data bits cannot fire in these tests.

@@ -163,9 +163,10 @@ command, and raises ready in that clock. For MRS, ``{bg[0], bank}`` holds the
 register number and ``addr`` the opcode. The maintenance unit precharges a
 rank with PREA before REF, MRS, ZQ or SRE.
 
-``rank_idle_o`` is set for a rank with no valid entry in either queue.
+A pending maintenance command also stops the scheduler's own commands to its
+rank. ``rank_idle_o`` is set for a rank with no valid entry in either queue.
 ``queues_empty_o`` is set when both queues and the stage-1 registers are
-empty. Both are registered.
+empty and every merge slot is free. Both are registered.
 
 3.6 sched, dfi and datapath for reads
 -------------------------------------
@@ -303,6 +304,11 @@ entries past their age limit, row hits, then age. Stage 2 prefers a CAS to a
 bank group other than that of the last CAS, so a stream alternating bank
 groups runs at tCCD_S.
 
+Equal candidates in stage 2 take turns, so no bank is starved among them.
+The reservation and bank summary flags lag the bank table by one to two
+clocks. A new entry joins its queue in clock 2, after its ACT-only offer, so
+its first CAS can come in clock 4.
+
 A bank is reserved by the oldest real-time read that needs it, or otherwise by
 the oldest age-expired entry of the bank. The reservation lasts until the
 holder's CAS has issued. While it lasts no other entry issues ACT, PRE or CAS
@@ -320,8 +326,12 @@ watermark and a read is waiting. An urgent or age-expired write holds write
 mode until its WRITE has issued. A real-time read eligible for its CAS ends
 write mode at once. An age-expired read ends write mode after at most
 ``WriteBurstLimit`` WRITEs, and expired reads and expired writes then take
-turns, so neither direction starves. Only an entry that may use its bank under the
-reservations holds, starts or ends a direction. An expired read ends write
+turns, so neither direction starves. Write mode also ends after ``TurnClocks`` (64) clocks while
+an expired read waits, because a write turn may have no WRITE it can issue,
+and a read turn is bounded the same way. ``WriteBurstLimit`` is 16. A
+real-time read counts as eligible only when its dependency is settled and no
+older real-time read holds its bank. Only an entry that may use its bank
+under the reservations holds, starts or ends a direction. An expired read ends write
 mode at once when every queued write is blocked by a reservation, and an
 expired read that waits on a write claims no turn. Row commands may prepare banks for the
 other mode when no entry of the current mode needs that bank.

@@ -33,7 +33,7 @@ candidates() {
     grep -v -E 'assert|cover|\$(error|fatal|display)' || true
 }
 
-next_id=$(($(grep -c '^M' "$table" 2>/dev/null || true) + 1))
+next_id=$(($(grep -o '^M[0-9]*' "$table" 2>/dev/null | tr -d M | sort -n | tail -1) + 1))
 
 draw() {
   local kind=$1 want=$2 got=0 row file rest line text i lhs rhs

@@ -2,7 +2,7 @@
 # =============================================================================
 # run.sh : apply each mutant to a copy and run its test
 # =============================================================================
-# Usage: run.sh [ID...]   (all rows when no ID is given)
+# Usage: run.sh [ID...]   (every row when no ID is given)
 # A mutant is killed when its test fails. A build error or a wall-clock
 # time-out is reported as such and never counts as a kill.
 set -uo pipefail
@@ -10,60 +10,78 @@ cd "$(dirname "$0")/../.."
 root=$PWD
 table=dv/mutants/mutants.tsv
 work=${BUILD_DIR:-$root/build}/mutants
-limit=${MUTANT_TIMEOUT:-900}
+limit=${MUTANT_TIMEOUT:-1200}
+parallel=${MUTANT_JOBS:-$(($(nproc) / 2 > 0 ? $(nproc) / 2 : 1))}
 
-killed=0
-survived=0
-broken=0
-waived=0
 declare -A waiver
 while IFS=$'\t' read -r id reason; do
   [[ $id == M* ]] && waiver[$id]=$reason
 done <dv/mutants/waivers.tsv
-while IFS=$'\t' read -r id unit kind file line old new test; do
-  [[ $id == M* ]] || continue
-  if (($#)) && [[ " $* " != *" $id "* ]]; then continue; fi
 
-  copy=$work/$id
+# One mutant in its own copy; the verdict goes to $copy/verdict
+run_one() {
+  local id=$1 unit=$2 kind=$3 file=$4 line=$5 old=$6 new=$7 test=$8
+  local copy=$work/$id current matches status verdict
+
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r Makefile rtl dv sw syn "$copy"/
+
   # Follow the drawn text when edits above it have moved the line
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
   if [[ $current != "$old" ]]; then
     matches=$(sed 's/^[[:space:]]*//' "$copy/$file" | grep -n -x -F -- "$old" | cut -d: -f1)
     if [[ $(wc -w <<<"$matches") -ne 1 ]]; then
-      echo "mutant $id: the drawn line is gone from $file"
-      broken=$((broken + 1))
-      continue
+      echo "broken	the drawn line is gone from $file" >"$copy/verdict"
+      return
     fi
     line=$matches
   fi
-  OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' "$copy/$file"
+  OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' \
+    "$copy/$file"
 
-  log=$copy/run.log
   timeout "$limit" make -C "$copy" --no-print-directory PDC_ROOT="$copy" \
-    BUILD_DIR="$copy/build" "$test" >"$log" 2>&1 </dev/null
+    BUILD_DIR="$copy/build" "$test" >"$copy/run.log" 2>&1 </dev/null
   status=$?
+
   # Compile errors from Verilator or the C++ compiler, not a failing run
-  if grep -q -E '%Error: Exiting due to|\.(cpp|h):[0-9]+:[0-9]+: error:' "$log"; then
-    echo "mutant $id ($unit $kind): build error, not a kill"
-    broken=$((broken + 1))
+  if grep -q -E '%Error: Exiting due to|\.(cpp|h):[0-9]+:[0-9]+: error:' "$copy/run.log"; then
+    verdict="broken	build error, not a kill"
   elif ((status == 124)); then
-    echo "mutant $id ($unit $kind): wall-clock time-out, not a kill"
-    survived=$((survived + 1))
+    verdict="survived	wall-clock time-out, not a kill"
   elif ((status != 0)); then
-    echo "mutant $id ($unit $kind): killed by $test"
-    killed=$((killed + 1))
+    verdict="killed	killed by $test"
   elif [[ -n ${waiver[$id]:-} ]]; then
-    echo "mutant $id ($unit $kind): survived $test, waived: ${waiver[$id]}"
-    waived=$((waived + 1))
+    verdict="waived	survived $test, waived: ${waiver[$id]}"
   else
-    echo "mutant $id ($unit $kind): survived $test"
-    survived=$((survived + 1))
+    verdict="survived	survived $test"
   fi
-done <"$table"
+  echo "$verdict" >"$copy/verdict"
+}
+
+ids=()
+while IFS=$'\t' read -r id unit kind file line old new test; do
+  [[ $id == M* ]] || continue
+  if (($#)) && [[ " $* " != *" $id "* ]]; then continue; fi
+  ids+=("$id")
+  while (($(jobs -r | wc -l) >= parallel)); do wait -n; done
+  run_one "$id" "$unit" "$kind" "$file" "$line" "$old" "$new" "$test" &
+done < <(cat "$table")
+wait
+
+killed=0
+waived=0
+failed=0
+for id in "${ids[@]}"; do
+  IFS=$'\t' read -r result text <"$work/$id/verdict"
+  echo "mutant $id: $text"
+  case $result in
+    killed) killed=$((killed + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done
 
 echo "mutants: $killed killed, $waived waived"
-echo "mutants: $((killed + waived)) passed, $((survived + broken)) failed"
-((survived + broken == 0))
+echo "mutants: $((killed + waived)) passed, $failed failed"
+((failed == 0))

@@ -44,7 +44,7 @@ module pdc_maint
   localparam int unsigned LastStep = MrCount - 1;
   localparam int unsigned GuardWidth = 3;
   localparam logic [WaitWidth-1:0] WaitStep = WaitWidth'(2'd2);
-  localparam logic [RanksMax-1:0] RankMask = ~({RanksMax{1'b1}} << RANKS);
+  localparam logic [RanksMax-1:0] RankMask = RanksMax'((1 << RANKS) - 1);
   localparam logic [RankWidth-1:0] LastRank = RankWidth'(RANKS - 1);
 
   // Admission can still write the bursts of a line it has started, and the

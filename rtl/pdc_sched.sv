@@ -67,6 +67,7 @@ module pdc_sched
   // follows is bounded the same way.
   localparam int unsigned WriteBurstLimit = 16;
   localparam int unsigned TurnClocks = 64;
+  localparam int unsigned EntryBits = $clog2(QUEUE_DEPTH);
 
   `PDC_ASSERT_STATIC(QueueDepthLegal, QUEUE_DEPTH >= 2 && QUEUE_DEPTH <= QueueDepthMax)
   `PDC_ASSERT_STATIC(MergeSlotsLegal, MERGE_SLOTS >= 1 && MERGE_SLOTS <= MergeSlotsMax)
@@ -233,7 +234,7 @@ module pdc_sched
   always_comb begin
     dep_match = wr_key_match;
     if (issue.cas_valid && issue.cas_write_queue && !issue.cas_merge_read) begin
-      dep_match[issue.cas_index] = 1'b0;
+      dep_match[issue.cas_index[EntryBits-1:0]] = 1'b0;
     end
     alloc_dep       = |dep_match;
     alloc_dep_index = '0;

@@ -35,6 +35,9 @@ module pdc_sched_merge
   `include "pdc_assert.svh"
 
   slot_state_e [MergeSlotsMax-1:0]                    state_q;
+  // Queue indices are QueueIdxWidth wide for every depth
+  localparam int unsigned EntryBits = $clog2(QUEUE_DEPTH);
+
   logic        [MergeSlotsMax-1:0][QueueIdxWidth-1:0] owner_q;
 
   for (genvar s = 0; s < MergeSlotsMax; s++) begin : g_slot
@@ -68,7 +71,7 @@ module pdc_sched_merge
       end
 
       assign free_o[s]     = (state_q[s] == SLOT_FREE);
-      assign displace_o[s] = (state_q[s] == SLOT_FILLED) && !wr_top_i[owner_q[s]];
+      assign displace_o[s] = (state_q[s] == SLOT_FILLED) && !wr_top_i[owner_q[s][EntryBits-1:0]];
 
       `PDC_ASSERT(ReadIntoFreeOrFilled,
                   read_here |-> ((state_q[s] == SLOT_FREE) || (state_q[s] == SLOT_FILLED)))

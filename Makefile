@@ -5,6 +5,7 @@
 export PDC_ROOT := $(CURDIR)
 BUILD_DIR       ?= $(PDC_ROOT)/build
 JOBS            ?= $(shell nproc)
+CI_JOBS         ?= 3
 
 # Shipped builds: name and parameter overrides
 BUILDS          := default dq32_x8_r2 dq16_r2_p1 dq16_x8_d24
@@ -83,12 +84,19 @@ clean:
 # CI: every per-landing check, one closing line
 # -----------------------------------------------------------------------------
 
-CI_STEPS ?= lint test elab
+CI_STEPS ?= lint elab test formal mutants
 
+# Steps run side by side, each with its own log, and are reported in order
 ci:
-	@pass=0; fail=0; \
+	@mkdir -p $(BUILD_DIR)/ci
+	@for step in $(CI_STEPS); do \
+	  ( $(MAKE) --no-print-directory -j$(CI_JOBS) $$step > $(BUILD_DIR)/ci/$$step.log 2>&1; \
+	    echo $$? > $(BUILD_DIR)/ci/$$step.status ) & \
+	done; wait; \
+	pass=0; fail=0; \
 	for step in $(CI_STEPS); do \
-	  if $(MAKE) --no-print-directory $$step; then pass=$$((pass + 1)); \
+	  echo "==== $$step"; cat $(BUILD_DIR)/ci/$$step.log; \
+	  if [ "$$(cat $(BUILD_DIR)/ci/$$step.status)" = 0 ]; then pass=$$((pass + 1)); \
 	  else fail=$$((fail + 1)); echo "ci: step $$step failed"; fi; \
 	done; \
 	echo "ci: $$pass passed, $$fail failed"; \

@@ -5,7 +5,7 @@
 TB_DIR        := dv/tb
 TB_TEST_LIST  ?= dv/tests/top_tests.txt
 TB_KNOWN_LIST := dv/tests/known_failing.txt
-TB_JOBS       ?= $(if $(CI),$(JOBS),2)
+TB_JOBS       ?= 2
 TB_TIMEOUT    ?= 900
 
 TB_SOURCES := $(TB_DIR)/pdc_dram_cfg_pkg.sv \
@@ -52,13 +52,13 @@ $(BUILD_DIR)/tb_%/Vtb_top: $(TB_SOURCES) $(TB_C_SOURCES) $(TB_RTL_DEPS)
 .PHONY: test-top
 TOP_TEST_TARGETS += test-top
 
-test-top:
+test-top: $(addprefix tb-build-,$(BUILDS))
 	@BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" TB_TIMEOUT=$(TB_TIMEOUT) \
 	  bash dv/tests/run_top.sh $(TB_TEST_LIST) $(TB_KNOWN_LIST)
 
 .PHONY: test-sys
 TOP_TEST_TARGETS += test-sys
 
-test-sys:
+test-sys: $(addprefix tb-build-,$(BUILDS))
 	@BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" TB_TIMEOUT=$(TB_TIMEOUT) \
 	  bash dv/tests/run_top.sh dv/tests/sys_tests.txt $(TB_KNOWN_LIST)

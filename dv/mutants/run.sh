@@ -40,6 +40,17 @@ run_one() {
   OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' \
     "$copy/$file"
 
+  # A mutant with an equivalence script is proved the same design instead
+  if [[ -f dv/mutants/equivalence/$id.tcl ]]; then
+    if GOLD_ROOT=$root GATE_ROOT=$copy TMPDIR=/tmp timeout "$limit" yosys -q \
+      -l "$copy/equiv.log" -c "dv/mutants/equivalence/$id.tcl" >/dev/null 2>&1 </dev/null; then
+      echo "equivalent	proved equivalent by dv/mutants/equivalence/$id.tcl" >"$copy/verdict"
+    else
+      echo "survived	equivalence not proved by dv/mutants/equivalence/$id.tcl" >"$copy/verdict"
+    fi
+    return
+  fi
+
   timeout "$limit" make -C "$copy" --no-print-directory PDC_ROOT="$copy" \
     BUILD_DIR="$copy/build" "$test" >"$copy/run.log" 2>&1 </dev/null
   status=$?
@@ -71,6 +82,7 @@ wait
 
 killed=0
 waived=0
+equivalent=0
 failed=0
 for id in "${ids[@]}"; do
   IFS=$'\t' read -r result text <"$work/$id/verdict"
@@ -78,10 +90,11 @@ for id in "${ids[@]}"; do
   case $result in
     killed) killed=$((killed + 1)) ;;
     waived) waived=$((waived + 1)) ;;
+    equivalent) equivalent=$((equivalent + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done
 
-echo "mutants: $killed killed, $waived waived"
-echo "mutants: $((killed + waived)) passed, $failed failed"
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived"
+echo "mutants: $((killed + equivalent + waived)) passed, $failed failed"
 ((failed == 0))

@@ -240,10 +240,10 @@ module pdc_axi_port_rd
   // R sequencer
   // ===========================================================================
 
-  // The sequencer walks the AXI beats of one visit at a time. When it is idle
-  // with no candidate waiting, a beat arriving for the first beat of an
-  // eligible visit starts that visit directly, so its R beat can leave in the
-  // clock it arrives.
+  // The sequencer walks the AXI beats of one visit at a time. When it is idle,
+  // the first beat of an eligible visit starts that visit as it arrives, so
+  // the beat can leave on R in the same clock. A waiting candidate yields to
+  // it only when the R queue is empty, because otherwise R is busy anyway.
   logic                        f_active_q;
   logic  [       SlotBits-1:0] f_slot_q;
   logic  [LineOffsetWidth-1:0] f_offset_q;
@@ -266,6 +266,7 @@ module pdc_axi_port_rd
   logic  [ $clog2(OutDepth):0] out_count_q;
 
   // Current beat, from the sequencer or from the record of an arriving slot
+  logic                        arrive_first;
   logic                        bypass_start;
   logic                        cur_valid;
   logic  [LineOffsetWidth-1:0] cur_offset;
@@ -288,9 +289,9 @@ module pdc_axi_port_rd
   assign wr_beat = beat_t'(rbuf_wr_beat_i);
   assign wr_slot = rbuf_wr_slot_i[SlotBits-1:0];
 
-  assign bypass_start = !f_active_q && !cand_valid_q && (out_count_q == '0) && rbuf_wr_en_i &&
-      eligible_q[wr_slot] && !rec_fixed_q[wr_slot] &&
+  assign arrive_first = rbuf_wr_en_i && eligible_q[wr_slot] && !rec_fixed_q[wr_slot] &&
       (rec_offset_q[wr_slot][LineOffsetWidth-1:LaneBits] == wr_beat);
+  assign bypass_start = !f_active_q && arrive_first && (!cand_valid_q || (out_count_q == '0));
 
   always_comb begin
     if (f_active_q) begin
@@ -357,9 +358,10 @@ module pdc_axi_port_rd
       ((cur_offset + LineOffsetWidth'(7'd1 << cur_size)) & cur_wrap);
   assign next_need = next_offset[LineOffsetWidth-1:LaneBits] != cur_beat;
 
-  // Next visit: a ready visit of any ID first, else the successor in order.
-  // Both records are read through registered indices, so the late finish
-  // only selects between them.
+  // Next visit: a ready visit of any ID first, else the successor in order,
+  // else a visit whose first beat arrives in the finishing clock. The first
+  // two records are read through registered indices and the third through
+  // the arrival slot, so the late finish only selects between them.
   typedef struct packed {
     logic [LineOffsetWidth-1:0] offset;
     logic [7:0]                 count;
@@ -390,9 +392,11 @@ module pdc_axi_port_rd
     return record;
   endfunction
 
+  logic                   succ_arrive;
   logic                   succ_ready;
   logic                   succ_take;
   logic                   cand_take;
+  logic                   arrive_take;
   logic                   f_load;
   logic    [SlotBits-1:0] load_slot;
   logic    [SlotBits-1:0] next_slot;
@@ -404,28 +408,39 @@ module pdc_axi_port_rd
   logic    [SlotBits-1:0] f_succ_d;
   record_t                cand_record;
   record_t                succ_record;
+  record_t                arrive_record;
   record_t                load_record;
 
+  // A successor whose first beat arrives in the finishing clock is taken in
+  // that clock. Waiting for first_arrived_q would send it through the
+  // candidate register and cost two clocks of idle R.
   assign succ_slot = link_q[cur_slot];
+  assign succ_arrive = rbuf_wr_en_i && (wr_slot == f_succ_q) &&
+      (rec_offset_q[f_succ_q][LineOffsetWidth-1:LaneBits] == wr_beat);
   assign succ_ready  = f_has_succ_q &&
-      (first_arrived_q[f_succ_q] || rec_fixed_q[f_succ_q] || rec_alias_q[f_succ_q]);
-  assign cand_take = cand_valid_q && (finish || !f_active_q);
+      (first_arrived_q[f_succ_q] || rec_fixed_q[f_succ_q] || rec_alias_q[f_succ_q] || succ_arrive);
+  assign cand_take = cand_valid_q && (finish || (!f_active_q && !bypass_start));
   assign succ_take = finish && f_active_q && !cand_valid_q && succ_ready;
-  assign f_load = cand_take || succ_take;
-  assign load_slot = cand_take ? cand_slot_q : f_succ_q;
+  assign arrive_take = finish && f_active_q && !cand_valid_q && !succ_ready && arrive_first;
+  assign f_load = cand_take || succ_take || arrive_take;
+  assign load_slot = cand_take ? cand_slot_q : succ_take ? f_succ_q : wr_slot;
   assign next_slot = f_load ? load_slot : cur_slot;
   assign cand_record = record_of(cand_slot_q);
   assign succ_record = record_of(f_succ_q);
-  assign load_record = cand_take ? cand_record : succ_record;
+  assign arrive_record = record_of(wr_slot);
+  assign load_record = cand_take ? cand_record : succ_take ? succ_record : arrive_record;
 
   // Successor of the visit the sequencer holds next clock
   always_comb begin
     f_has_succ_d = f_has_succ_q;
     f_succ_d     = f_succ_q;
-    if (f_load) begin
-      f_has_succ_d = cand_take ? has_next_q[cand_slot_q] : has_next_q[f_succ_q];
-      f_succ_d     = cand_take ? link_q[cand_slot_q] : link_q[f_succ_q];
-    end else if (!f_active_q) begin
+    if (cand_take) begin
+      f_has_succ_d = has_next_q[cand_slot_q];
+      f_succ_d     = link_q[cand_slot_q];
+    end else if (succ_take) begin
+      f_has_succ_d = has_next_q[f_succ_q];
+      f_succ_d     = link_q[f_succ_q];
+    end else if (arrive_take || !f_active_q) begin
       f_has_succ_d = has_next_q[wr_slot];
       f_succ_d     = link_q[wr_slot];
     end
@@ -493,6 +508,21 @@ module pdc_axi_port_rd
       f_id_q     <= cur_id;
       f_stamp_q  <= cur_stamp;
       f_need_q   <= next_need;
+    end else if (bypass_start) begin
+      f_active_q <= 1'b1;
+      f_slot_q   <= cur_slot;
+      f_offset_q <= cur_offset;
+      f_count_q  <= cur_count;
+      f_size_q   <= cur_size;
+      f_wrap_q   <= cur_wrap;
+      f_last_q   <= cur_last;
+      f_fixed_q  <= cur_fixed;
+      f_hold_q   <= cur_hold;
+      f_alias_q  <= cur_alias;
+      f_source_q <= cur_source;
+      f_id_q     <= cur_id;
+      f_stamp_q  <= cur_stamp;
+      f_need_q   <= 1'b1;
     end
   end
 
@@ -878,11 +908,20 @@ module pdc_axi_port_rd
   `PDC_ASSERT(ArriveNotAlias, rbuf_wr_en_i |-> !rec_alias_q[wr_slot])
   `PDC_ASSERT(PinnedBusy, (pinned_q & ~busy_q) == '0)
   `PDC_ASSERT(AliasSourcePinned, cur_valid && cur_alias |-> pinned_q[cur_source])
+
+  // The first beat of an eligible visit is never left in the buffer while
+  // the sequencer has no other visit to serve.
+  `PDC_ASSERT(ArrivalStartsVisit,
+              arrive_first && !cand_valid_q && (!f_active_q || finish) |-> bypass_start || f_load)
   `PDC_COVER(BypassStart, bypass_start && rready_i)
   `PDC_COVER(AliasVisit, finish && cur_alias)
   `PDC_COVER(BypassMidVisit, f_active_q && bypass_now)
   `PDC_COVER(ReuseBeat, emit && !cur_need && !cur_fixed)
   `PDC_COVER(BankConflict, cur_valid && cur_need && arrived_q[cur_slot][cur_beat] && bank_conflict)
   `PDC_COVER(SuccessorTaken, succ_take)
+  `PDC_COVER(SuccessorTakenOnArrival, succ_take && succ_arrive && !first_arrived_q[f_succ_q])
+  `PDC_COVER(ArrivalTakenAtFinish, arrive_take)
+  `PDC_COVER(StartBehindQueue, bypass_start && !bypass_now)
+  `PDC_COVER(StartAheadOfCandidate, bypass_start && cand_valid_q)
 
 endmodule

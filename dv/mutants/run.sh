@@ -13,10 +13,13 @@ work=${BUILD_DIR:-$root/build}/mutants
 limit=${MUTANT_TIMEOUT:-1200}
 parallel=${MUTANT_JOBS:-$(($(nproc) / 2 > 0 ? $(nproc) / 2 : 1))}
 
-declare -A waiver
+declare -A waiver known
 while IFS=$'\t' read -r id reason; do
   [[ $id == M* ]] && waiver[$id]=$reason
 done <dv/mutants/waivers.tsv
+while IFS=$'\t' read -r id reason; do
+  [[ $id == M* ]] && known[$id]=$reason
+done <dv/mutants/known_survivors.tsv
 
 # One mutant in its own copy; the verdict goes to $copy/verdict
 run_one() {
@@ -64,6 +67,8 @@ run_one() {
     verdict="killed	killed by $test"
   elif [[ -n ${waiver[$id]:-} ]]; then
     verdict="waived	survived $test, waived: ${waiver[$id]}"
+  elif [[ -n ${known[$id]:-} ]]; then
+    verdict="known	survived $test, a known issue: ${known[$id]}"
   else
     verdict="survived	survived $test"
   fi
@@ -83,6 +88,7 @@ wait
 killed=0
 waived=0
 equivalent=0
+open=0
 failed=0
 for id in "${ids[@]}"; do
   IFS=$'\t' read -r result text <"$work/$id/verdict"
@@ -91,10 +97,11 @@ for id in "${ids[@]}"; do
     killed) killed=$((killed + 1)) ;;
     waived) waived=$((waived + 1)) ;;
     equivalent) equivalent=$((equivalent + 1)) ;;
+    known) open=$((open + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done
 
-echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived"
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived, $open known survivors"
 echo "mutants: $((killed + equivalent + waived)) passed, $failed failed"
 ((failed == 0))

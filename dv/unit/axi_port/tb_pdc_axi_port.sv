@@ -162,6 +162,7 @@ module tb_pdc_axi_port;
   int rd_req_rate = 100, wr_req_rate = 100, return_rate = 100, fetch_rate = 100;
   bit           bypass_check = 0;
   bit           in_order = 0;
+  bit           script_mode = 0;
 
   // ===========================================================================
   // Reference and DRAM memories
@@ -543,6 +544,7 @@ module tb_pdc_axi_port;
   } wr_line_t;
 
   rd_burst_t rd_pool             [           $];
+  int        script_slots        [           $];
   wr_line_t  wr_queue            [           $];
   int        writes_accepted = 0;
   int        writes_applied = 0;
@@ -586,8 +588,10 @@ module tb_pdc_axi_port;
       // Requests
       if (rd_req_valid && rd_req_ready) begin
         rd_lines++;
-        for (int burst = 0; burst < BurstsPerLine; burst++)
-        rd_pool.push_back('{int'(rd_req.slot), longint'(rd_req.line), burst, writes_accepted});
+        if (script_mode) script_slots.push_back(int'(rd_req.slot));
+        else
+          for (int burst = 0; burst < BurstsPerLine; burst++)
+          rd_pool.push_back('{int'(rd_req.slot), longint'(rd_req.line), burst, writes_accepted});
       end
       if (wr_req_valid && wr_req_ready) begin
         wr_lines++;
@@ -647,8 +651,8 @@ module tb_pdc_axi_port;
       end
 
       // Read return, bursts in any order, beat 0 then beat 1
-      rbuf_wr_en <= 1'b0;
-      if (!ret_active) begin
+      if (!script_mode) rbuf_wr_en <= 1'b0;
+      if (!script_mode && !ret_active) begin
         automatic int ready_index[$];
         foreach (rd_pool[index])
         if (rd_pool[index].write_seq <= writes_applied) ready_index.push_back(index);
@@ -660,7 +664,7 @@ module tb_pdc_axi_port;
           ret_second = 0;
         end
       end
-      if (ret_active && $urandom_range(99) < return_rate) begin
+      if (!script_mode && ret_active && $urandom_range(99) < return_rate) begin
         automatic int beat = ret.burst * 2 + (ret_second ? 1 : 0);
         rbuf_wr_en   <= 1'b1;
         rbuf_wr_slot <= SlotWidth'(ret.slot);
@@ -747,6 +751,102 @@ module tb_pdc_axi_port;
     rst_n <= 1'b1;
   endtask
 
+  // ===========================================================================
+  // Scripted read returns against an R schedule model
+  // ===========================================================================
+
+  // The lines of one ID return in the given order, each arrival 1 + gap
+  // clocks after the one before, with R always ready. In the model a beat
+  // goes on R in its arrival clock once the beat ahead of it in R order has
+  // left. Otherwise it is read from the buffer no earlier than the clock
+  // after its arrival, the clock after the beat ahead was handled and the
+  // clock that beat is on R, skipping clocks in which an arrival uses the
+  // same RAM bank, and it is on R one clock after the read.
+  int idle_last_beats = 0;
+  int finish_arrivals = 0;
+
+  task automatic arrival_trial(input int id, input int order[$], input int gaps[$]);
+    int     lines = order.size();
+    int     total = lines * BeatsPerLine;
+    int     arrival                      [] = new[total];
+    bit     qualify                      [] = new[total];
+    longint line_addr                    [] = new[lines];
+    int     at_clock                     [int];
+    int     prev_r = -100;
+    int     prev_e = -100;
+    int     clock = -1;
+    int     start = cycle;
+
+    // Reads, one line each
+    foreach (line_addr[line]) begin
+      line_addr[line] = (Base + 98304) / 64 + line;
+      queue_read(make_burst(0, id, 1, MaxSize, BeatsPerLine - 1, line_addr[line] * 64));
+    end
+    while (script_slots.size() < lines && cycle - start < Timeout) @(posedge clk);
+    if (script_slots.size() < lines) fail("scripted reads not requested");
+
+    // Arrival clocks
+    foreach (order[position]) begin
+      for (int beat = 0; beat < BeatsPerLine; beat++) begin
+        automatic int index = order[position] * BeatsPerLine + beat;
+        clock += 1 + gaps[position*BeatsPerLine+beat];
+        arrival[index]  = clock;
+        at_clock[clock] = index;
+      end
+    end
+
+    // Model schedule in R order
+    for (int index = 0; index < total; index++) begin
+      automatic int beat = index % BeatsPerLine;
+      automatic int r_clock;
+      automatic int e_clock;
+      if (arrival[index] > prev_r) begin
+        r_clock = arrival[index];
+        e_clock = arrival[index];
+      end else begin
+        e_clock = arrival[index] + 1;
+        if (prev_e + 1 > e_clock) e_clock = prev_e + 1;
+        if (prev_r > e_clock) e_clock = prev_r;
+        while (at_clock.exists(e_clock) && (at_clock[e_clock] % 2 == beat % 2)) e_clock++;
+        r_clock = e_clock + 1;
+      end
+      if (beat == 0 && index != 0 && arrival[index] == prev_e && prev_r > prev_e) finish_arrivals++;
+      qualify[index] = (r_clock == arrival[index]);
+      prev_r         = r_clock;
+      prev_e         = e_clock;
+    end
+
+    // Play the script and check every beat that meets an idle R
+    for (int step = 0; step <= clock + 1; step++) begin
+      @(posedge clk);
+      if (step > 0 && at_clock.exists(step - 1) && qualify[at_clock[step-1]]) begin
+        automatic int index = at_clock[step-1];
+        automatic int line = index / BeatsPerLine;
+        automatic int beat = index % BeatsPerLine;
+        if (beat == BeatsPerLine - 1) idle_last_beats++;
+        if (!(rvalid && int'(rid) == id && rdata === dram_beat(line_addr[line], beat)))
+          fail($sformatf(
+               "line %0d beat %0d met an idle R in clock %0d but was not on R", line, beat, step - 1
+               ));
+      end
+      if (at_clock.exists(step)) begin
+        automatic int index = at_clock[step];
+        automatic int line = index / BeatsPerLine;
+        automatic int beat = index % BeatsPerLine;
+        rbuf_wr_en   <= 1'b1;
+        rbuf_wr_slot <= SlotWidth'(script_slots[line]);
+        rbuf_wr_beat <= BeatIdxWidth'(beat);
+        rbuf_wr_data <= dram_beat(line_addr[line], beat);
+      end else begin
+        rbuf_wr_en <= 1'b0;
+      end
+    end
+    @(posedge clk);
+    rbuf_wr_en <= 1'b0;
+    script_slots.delete();
+    wait_idle("scripted return");
+  endtask
+
   initial begin
     int     start_errors;
     burst_c bursts       [$];
@@ -782,6 +882,39 @@ module tb_pdc_axi_port;
     bypass_check = 0;
     in_order     = 0;
     finish_case("R bypass and AR to request latency", start_errors);
+
+    // Last beats that meet an idle R, including a line whose first beat
+    // arrives in the clock its predecessor finishes from the buffer
+    start_errors = errors;
+    set_rates(100, 100);
+    script_mode = 1;
+    for (int lag = 0; lag < BeatsPerLine + 3; lag++) begin
+      for (int gap = 0; gap < 5; gap++) begin
+        for (int early = 0; early < 2; early++) begin
+          automatic int order[$] = early ? '{1, 0, 2} : '{0, 1, 2};
+          automatic int gaps [$];
+          for (int index = 0; index < 3 * BeatsPerLine; index++)
+          gaps.push_back((index == 2 * BeatsPerLine) ? lag : (index > 2 * BeatsPerLine) ? gap : 0);
+          arrival_trial((lag + 11 * early) % 16, order, gaps);
+        end
+      end
+    end
+    for (int trial = 0; trial < 60; trial++) begin
+      automatic int lines = $urandom_range(2, 4);
+      automatic int order                        [$];
+      automatic int gaps                         [$];
+      int           choices                      [7] = '{0, 0, 0, 1, 2, 3, 5};
+      for (int line = 0; line < lines; line++) order.push_back(line);
+      order.shuffle();
+      for (int index = 0; index < lines * BeatsPerLine; index++)
+      gaps.push_back(choices[$urandom_range(6)]);
+      arrival_trial(trial % 16, order, gaps);
+    end
+    script_mode = 0;
+    $display("idle R: %0d last beats checked, %0d first beats in a finishing clock",
+             idle_last_beats, finish_arrivals);
+    if (idle_last_beats == 0 || finish_arrivals == 0) fail("idle-R sequences not reached");
+    finish_case("last beat on R in its arrival clock", start_errors);
 
     // Full-line writes and read-back
     start_errors = errors;

@@ -98,7 +98,8 @@ measured maximum against it and fails above it.
 
 The figures below were printed by the system tests of `make test` (list
 `dv/tests/sys_tests.txt`) on the default build, seed 1 unless stated. Every
-figure is measured at the DFI and AXI pins of the testbench.
+figure is measured at the DFI and AXI pins of the testbench. `target1` also
+ran on the other three builds with the same figures.
 
 | Figure | Requirement | Measured | Test |
 |---|---|---|---|
@@ -112,21 +113,35 @@ figure is measured at the DFI and AXI pins of the testbench.
 
 ## Known issues
 
-- A read beat that arrives in the clock in which the previous transaction of
-  its ID finishes is written to the read buffer instead of bypassing it, so
-  that beat reaches RVALID two to three clocks after its DFI valid instead of
-  one. This was found by reading the port's sequencer. No test shows it yet,
-  and target 1 as measured does not meet that case.
+- The scheduler's stage 2 and the row-hit update that follows a row command
+  are estimated at about 30 two-input logic levels, and stage 1 at 18 to 20,
+  against the 15 that fit a 1.875 ns clock at the slow corner. The figures
+  are from reading the RTL, and `make synth` has not yet timed the whole
+  design, so the 533 MHz clock is not shown to be met.
+- The age-bound proof of the scheduler (`make formal`) is bounded: it checks
+  the first 48 clocks after reset at queue depth 4, follows the entries
+  written in the first three clocks, and runs with the turn limits shrunk to
+  4 WRITEs and 8 clocks. Real-time reads, maintenance and merges are outside
+  it.
+- The proof of the timing tracker (`make formal`) covers one small timing
+  set on x16 devices. x8 devices and other timing values are covered by the
+  unit testbench only.
+- Mutant M24 survives its test. It changes the reset value of a flag that is
+  read only while the read sequencer is active and is loaded at every start,
+  so the change cannot be seen, but it is the third such mutant and only two
+  may be waived. An abc pdr equivalence run did not finish in 15 minutes.
 - A write line held by the same-line lookup also holds the writes of every
   other port until the queued write has issued its WRITE, because
   `pdc_map_arb` has one lookup stage. Reads are not held.
 - A WRAP read that returns to its first line takes two read-buffer slots, one
   of them only for the record of its return visit.
+- Under a heavy best-effort load with short age limits the scheduler's unit
+  testbench sees waits above 1000 clocks from queue write to column command,
+  because expired-entry reservations serialize the row changes of a bank.
 - The pick model runs three requests and leaves out refresh, rank blocks, two
   ranks, merge-slot displacement and DM-on mode. Its liveness run did not
   finish within five minutes (`make model`).
-- The proof of the timing tracker (`make formal`) covers one small timing set
-  on x16 devices. x8 devices and other timing values are covered by the unit
-  testbench only.
+- `pdc_axi_port_rd.sv` (about 930 lines) and `pdc_timing.sv` (about 790
+  lines) are past the split guideline of about 600 lines of logic.
 - Verilator is two-state, so the device model's checks for unknown command,
   address and data bits cannot fire in these tests.

@@ -74,6 +74,12 @@ formal: $(FORMAL_TARGETS)
 mutants:
 	dv/mutants/run.sh
 
+# -----------------------------------------------------------------------------
+# Synthesis and layout: OpenROAD flow on ASAP7
+# -----------------------------------------------------------------------------
+
+include syn/synth.mk
+
 format:
 	verible-verilog-format --flagfile=.verible-format --inplace $(shell find rtl dv -name '*.sv')
 

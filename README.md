@@ -69,6 +69,7 @@ with one summary line. `.ci/run` installs the tools it needs and calls it.
 | `make model` | Murphi models of the ordering rules (outside CI) |
 | `make mutants` | planted one-line faults against their tests |
 | `make synth` | Yosys and OpenROAD timing of the default build on ASAP7 |
+| `make pnr` | layout of a reduced build (not yet run) |
 
 ## Real-time read bound
 
@@ -111,13 +112,47 @@ ran on the other three builds with the same figures.
 | Data bus busy, sequential 64-byte reads, map mode 1 | at least 90 percent | 94.3 percent | `target3` |
 | Same stream, map mode 0 (row-bank-column) | none | 63.9 percent | `target3` |
 
+## Synthesis
+
+`make synth` synthesizes the default build (DQ 64, x16, one rank, queue depth
+32, four ports) with Yosys and the slang front end through the OpenROAD flow
+for ASAP7, and times it at the slow corner against a 1.875 ns clock. The port
+buffers are placed as 16 `fakeram7_64x256` macros. Port delays assume a
+register on the far side of every port (375 ps maximum, 40 ps and 0 ps
+minimum), and reset paths are left to placement, because the reset net is
+unbuffered until then. `syn/report.sh` prints the table below from the last
+run, which took about 46 minutes on two cores. That run read the tree before
+the last changes to the read sequencer, the maintenance unit and the
+scheduler's bank summaries, so the figures below are from an earlier tree.
+
+| Unit | Cells | Macros | Worst setup slack (ps) |
+|---|---|---|---|
+| `pdc_axi_port` (four) | 225,299 | 16 | +212 |
+| `pdc_csr` | 3,776 | 0 | +976 |
+| `pdc_datapath` | 18,246 | 0 | +1,091 |
+| `pdc_dfi` | 6,197 | 0 | -844 |
+| `pdc_maint` | 1,717 | 0 | -415 |
+| `pdc_map_arb` | 863 | 0 | +766 |
+| `pdc_sched` | 161,873 | 0 | -11,998 |
+| `pdc_timing` | 6,811 | 0 | -1,034 |
+| Total | 424,830 | 16 | -11,998 |
+
+The clock-1 path of target 1 (+529 ps) and stage 1 of the pick (+122 ps at
+worst) meet the clock. Layout (`make pnr`) and the fast corner have not been
+run.
+
 ## Known issues
 
-- The scheduler's stage 2 and the row-hit update that follows a row command
-  are estimated at about 30 two-input logic levels, and stage 1 at 18 to 20,
-  against the 15 that fit a 1.875 ns clock at the slow corner. The figures
-  are from reading the RTL, and `make synth` has not yet timed the whole
-  design, so the 533 MHz clock is not shown to be met.
+- `make synth` misses the 533 MHz clock by 12.0 ns at the slow corner. The
+  worst path was the scheduler's bank summaries, which were coded as a
+  64-step chain of indexed ORs (269 logic levels). They are now decoded per
+  entry and reduced per bank, but that change has not been synthesized yet.
+  Stage 2 of the pick drives the timing counters, the row-hit bits, the DFI
+  command register and the maintenance handshake through about 47 levels
+  (-1,034 ps), and the R outputs are combinational from the DFI capture
+  register through the datapath and the port (-69 ps against the output
+  budget). Both need pipelining in the RTL, which has not been done.
+
 - The age-bound proof of the scheduler (`make formal`) is bounded: it checks
   the first 48 clocks after reset at queue depth 4, follows the entries
   written in the first three clocks, and runs with the turn limits shrunk to
@@ -126,10 +161,13 @@ ran on the other three builds with the same figures.
 - The proof of the timing tracker (`make formal`) covers one small timing
   set on x16 devices. x8 devices and other timing values are covered by the
   unit testbench only.
-- Mutant M24 survives its test. It changes the reset value of a flag that is
-  read only while the read sequencer is active and is loaded at every start,
-  so the change cannot be seen, but it is the third such mutant and only two
-  may be waived. An abc pdr equivalence run did not finish in 15 minutes.
+- Four mutants survive their tests and are listed in
+  `dv/mutants/known_survivors.tsv` with their reasons. M24 and M26 change a
+  value that is never read (a reset value seen only after a load, and a bit
+  that is overwritten), but neither is proved equivalent. M28 and M31 show two
+  gaps in the scheduler's unit testbench: `queues_empty_o` is not compared
+  with the bench's model, and the clock in which write mode starts at the
+  high watermark is not checked.
 - A write line held by the same-line lookup also holds the writes of every
   other port until the queued write has issued its WRITE, because
   `pdc_map_arb` has one lookup stage. Reads are not held.

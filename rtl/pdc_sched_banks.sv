@@ -224,19 +224,27 @@ module pdc_sched_banks
   logic [BankIds-1:0] hit_wr_d;
   logic [BankIds-1:0] hit_merge_d;
 
+  // Each entry's bank is decoded first, and every bank then ORs its own
+  // column, so the summaries are a balanced tree rather than a chain.
+  logic [BankIds-1:0][QUEUE_DEPTH-1:0] rd_in_bank;
+  logic [BankIds-1:0][QUEUE_DEPTH-1:0] wr_in_bank;
+
   always_comb begin
-    need_rd_d   = '0;
-    need_wr_d   = '0;
-    hit_rd_d    = '0;
-    hit_wr_d    = '0;
-    hit_merge_d = '0;
-    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      need_rd_d[rd_bank_i[e]] |= rd_valid_i[e];
-      hit_rd_d[rd_bank_i[e]] |= rd_hit_ready_i[e];
-      need_rd_d[wr_bank_i[e]] |= wr_merge_need_i[e];
-      need_wr_d[wr_bank_i[e]] |= wr_valid_i[e];
-      hit_wr_d[wr_bank_i[e]] |= wr_hit_ready_i[e];
-      hit_merge_d[wr_bank_i[e]] |= wr_hit_merge_i[e];
+    for (int unsigned b = 0; b < BankIds; b++) begin
+      for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+        rd_in_bank[b][e] = (rd_bank_i[e] == BankIdWidth'(b));
+        wr_in_bank[b][e] = (wr_bank_i[e] == BankIdWidth'(b));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < BankIds; b++) begin
+      need_rd_d[b]   = |(rd_in_bank[b] & rd_valid_i) || |(wr_in_bank[b] & wr_merge_need_i);
+      hit_rd_d[b]    = |(rd_in_bank[b] & rd_hit_ready_i);
+      need_wr_d[b]   = |(wr_in_bank[b] & wr_valid_i);
+      hit_wr_d[b]    = |(wr_in_bank[b] & wr_hit_ready_i);
+      hit_merge_d[b] = |(wr_in_bank[b] & wr_hit_merge_i);
     end
   end
 

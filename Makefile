@@ -18,7 +18,7 @@ VERILATOR       ?= verilator
 SLANG           ?= slang
 YOSYS           ?= yosys
 
-.PHONY: all ci lint test elab formal model mutants synth pnr format clean
+.PHONY: all ci lint test elab formal model mutants coverage synth pnr format clean
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -58,6 +58,7 @@ elab-%:
 UNIT_TARGETS :=
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/dv.mk
+-include dv/coverage/coverage.mk
 
 test: $(UNIT_TARGETS) $(TOP_TEST_TARGETS)
 

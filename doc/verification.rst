@@ -1,0 +1,771 @@
+===============================================================================
+Plasencia-DDRC Verification Plan
+===============================================================================
+
+1. Design
+=========
+
+The controller is verified from its ports against "Plasencia-DDRC Interface
+Specification". A class-based SystemVerilog testbench on Verilator drives the
+AXI4 and APB4 ports of ``pdc_top`` and places a PHY model with one behavioral
+DDR4 device per rank behind DFI. A scoreboard compares every read with a
+transaction-level reference memory. The testbench and its models are written
+from the specification and the DDR4 and AXI4 standards, and every expected
+value comes from a model.
+
+The hardest units also have benches of their own, the timing tracker and the
+scheduler are proved with SymbiYosys, and two Murphi models check the ordering
+rules. Planted one-line faults (mutants) check that the tests can see a broken
+line, and merged line, branch and cover point coverage shows what the tests
+reach.
+
+Every simulation runs with ``+define+PDC_ASSERT_ON`` and ``--assert``, so the
+concurrent assertions of the RTL and of the testbench interfaces are live. In
+the top-level testbench every flop starts from a random value
+(``--x-initial unique`` and ``+verilator+rand+reset+2``), so no top-level test
+relies on an initial value.
+
+2. Top-level testbench
+======================
+
+2.1 Environment
+---------------
+
+The testbench is ``dv/tb/tb_top.sv`` with the classes below. One binary is
+built per shipped build, and each test is selected at run time with
+``+test``, ``+seed`` and ``+build``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - File
+     - Function
+   * - AXI4 master, one per port
+     - ``pdc_tb_env.sv``
+     - issues transactions from queues with random valid gaps and ready
+       stalls, and drops them at a reset. Its monitor is the scoreboard's
+       only view of the port
+   * - APB4 master
+     - ``pdc_tb_env.sv``
+     - programs the block from the register table of ``sw/pdc_regs.h``
+       through DPI-C (``pdc_sw.c``)
+   * - Traffic generator
+     - ``pdc_tb_env.sv``
+     - random INCR, WRAP and FIXED bursts, narrow and unaligned transfers,
+       partial strobes and hot lines that share banks and rows
+   * - Scoreboard and reference model
+     - ``pdc_tb_pkg.sv``
+     - AXI ordering, response and framing checks, read data against the
+       reference memory
+   * - PHY model
+     - ``pdc_phy_model.sv``
+     - DFI 1:2 PHY with programmable read delay and gaps, init handshake,
+       one device per rank, shared data bus checks
+   * - DDR4 device model
+     - ``pdc_ddr4_pkg.sv``
+     - storage, mode registers, DM and DBI, bank state and timing checks
+   * - DFI checker
+     - ``pdc_dfi_checker.sv``
+     - encoding, phase and window checks of section 2.4
+   * - Interfaces
+     - ``pdc_tb_axi_if.sv``, ``pdc_tb_apb_if.sv``
+     - AXI4 and APB4 protocol assertions on every port
+
+A test passes when it prints ``RESULT PASS``, which needs no error from the
+scoreboard, the models or an assertion, every transaction completed and no
+transaction left open in the scoreboard. A watchdog fails the test when no
+AXI handshake happens for the test's progress limit while transactions are
+pending, or when the test runs past its clock limit.
+
+2.2 Reference model
+-------------------
+
+The reference model is a memory of byte values, each with the write that
+made it and the first clock in which that write could have reached the DRAM.
+A write is ordered before a read when its B was received before the AR was
+issued. A write is ordered before a later write of the same port in AW order,
+and before any write whose AW was issued after its B. The acceptance rules
+below follow section 7 of the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Accepted outcome
+   * - Byte never written since reset
+     - the PHY model's address pattern
+   * - Writes ordered before the read
+     - the newest of them
+   * - Writes in flight with the read
+     - per burst, one state made of every ordered write plus a set of the
+       writes in flight that is closed under their own order
+   * - Two unordered writes that both cover bytes of one burst
+     - the same winner on every such byte of the burst
+   * - More writes in flight than the model enumerates
+     - each byte on its own, old or any newer write
+   * - FIXED burst
+     - SLVERR, ``arlen + 1`` beats of zero data, no memory change
+
+Read data is checked only on the active byte lanes of each beat. R order per
+ID, interleaving only at line boundaries, ``RLAST`` framing, B order per
+port and every response code are checked as well.
+
+2.3 PHY and device models
+-------------------------
+
+The PHY model applies the programmed DFI latencies, returns read data as two
+beats per burst in READ order with an optional delay and random idle clocks
+between beats, and raises ``dfi_init_complete_i`` a fixed time after
+``dfi_init_start_o``. It holds one device model per rank and checks the data
+bus shared by the ranks. The device model stores data, decodes MR0 to MR6,
+applies DM and write DBI on writes and read DBI on reads, and flags every
+command that breaks bank state or a programmed constraint. The checks are
+listed below. Each takes its distance from the value the environment
+programmed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Checks
+   * - Power-up
+     - ``T_INIT_RESET``, ``T_INIT_CKE``, tXPR, CKE high while RESET_n is
+       low, MR0 to MR6 and ZQCL before any other command, tZQinit
+   * - Bank state
+     - ACT to an open bank, CAS or PRE to a closed bank, REF, SRE or MRS
+       with a bank open
+   * - Bank timing
+     - tRCD, tRAS, tRC, tRP, tRTP, tWR
+   * - Bank group and rank timing
+     - tCCD_S, tCCD_L, tRRD_S, tRRD_L, tFAW, tWTR_S, tWTR_L, rank switch
+       on the shared data bus
+   * - Maintenance
+     - tRFC, tMRD, tMOD, tZQCS, tDLLK after a DLL reset, more than eight
+       refreshes owed or pulled in
+   * - Self-refresh
+     - tCKESR, tXS, tXSDLL, CKE falling without SRE
+   * - Mode registers
+     - CL, WR, RTP, CWL and tCCD_L fields against the programmed timings,
+       BL8, DM and write DBI both set, modes the controller does not use
+
+Commands issued while CKE is low are reported by the DFI checker.
+
+2.4 DFI checker
+---------------
+
+The DFI checker sees only the DFI pins and the programmed values. It checks
+the command encodings of section 9.1 of the specification, at most one
+selected rank per phase, the CAS phase given by the latency parities, the
+``dfi_wrdata_en`` and ``dfi_rddata_en`` windows, the ODT windows of the
+``ODT_MAP``, the write mask against the data mode, no command before the init
+handshake and no unknown control or write data.
+
+2.5 Test lists
+--------------
+
+Each line of a test list gives the build, the test and the seed.
+``dv/tests/top_tests.txt`` holds the functional tests and
+``dv/tests/sys_tests.txt`` the performance targets, the corner cases of the
+requirements, the maintenance tests and the design review cases. Tests named
+in ``dv/tests/known_failing.txt`` are reported as known failures. The number
+of runs per build is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``top_tests.txt``
+     - ``sys_tests.txt``
+   * - ``default``
+     - 16
+     - 23
+   * - ``dq32_x8_r2``
+     - 7
+     - 11
+   * - ``dq16_r2_p1``
+     - 6
+     - 5
+   * - ``dq16_x8_d24``
+     - 4
+     - 4
+
+The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+   * - ``reg_access``
+     - reset values, field masks and byte strobes of every register
+   * - ``reg_errors``
+     - every refused access of section 11.3 of the specification
+   * - ``init``
+     - the init sequence and its waits on DFI
+   * - ``single_rw``
+     - one write and one read
+   * - ``burst_types``
+     - every burst type, size and length class, written and read back
+   * - ``fixed_excl``
+     - FIXED bursts answered SLVERR without access, exclusive accesses
+       answered OKAY
+   * - ``rand_one_port``, ``rand_all_ports``
+     - random mixed traffic on one port or all ports
+   * - ``narrow_wrap``
+     - narrow and WRAP bursts on hot lines
+   * - ``many_ids``
+     - many IDs on one port to spread banks, so R returns out of AR order
+   * - ``backpressure``
+     - random traffic with valid gaps on AW, W and AR and ready stalls on
+       B and R, W sent before or after its AW
+   * - ``read_stats``
+     - per-port statistics against latencies measured at the ports
+   * - ``reset_traffic``
+     - reset under traffic, then traffic again
+   * - ``target1``
+     - AR handshake to ACTIVATE and last DFI beat to RVALID, with and
+       without read DBI
+   * - ``target2``, ``target2_rmw``
+     - real-time read latency against the bound of the README, three
+       ports saturating with refresh on, DM on or read-modify-write
+   * - ``target3``
+     - data bus busy for sequential reads in map modes 1 and 0
+   * - ``partial_race``
+     - partial writes with DM off racing reads of the line
+   * - ``refresh_drain``
+     - refresh falling due during a write drain with the real-time row open
+   * - ``one_bank_group``
+     - all traffic in bank group 0
+   * - ``rd_dbi_switch``
+     - read DBI switched on and off between bursts under traffic
+   * - ``reset_inflight``
+     - reset with read data in flight, then APB and AXI in the first clock
+       after reset
+   * - ``ref_idle``, ``ref_traffic``, ``ref_postpone``
+     - refresh cadence when idle, under traffic and at the postpone limit
+   * - ``zqcs``
+     - ZQCS after every ``ZQCS_INTERVAL`` refreshes of a rank
+   * - ``self_refresh``
+     - self-refresh entry and exit with requests waiting in the ports
+   * - ``mrs_traffic``
+     - mode-register writes while traffic runs
+   * - ``r1``, ``r2``, ``r10``, ``r11``
+     - the design review cases R1, R2, R10 and R11
+
+3. Unit benches
+===============
+
+Each bench below is a self-checking SystemVerilog module with its own
+reference functions, run by ``make test`` on seed 1 in the builds given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Unit
+     - Builds
+     - Checks
+   * - ``dv/unit/axi_port``
+     - ``pdc_axi_port``
+     - DQ 64, 32, 16
+     - random legal bursts against a reference memory, B order, R order
+       per ID and interleaving, statistics, the real-time line limit, the
+       read bypass timing, reset in mid-traffic, no ready before enable
+   * - ``dv/unit/map_arb``
+     - ``pdc_map_arb``
+     - twelve builds in one binary
+     - split order, admission room and the real-time reserve, real-time
+       priority and round-robin, one queued write per line, the lookup hold
+       and the in-split compare, aliasing above capacity
+   * - ``dv/unit/sched``
+     - ``pdc_sched``
+     - default, DQ 16 x8 two ranks depth 8
+     - design review cases R3 to R7 and R9, the reservation and direction
+       rules, bank-group alternation, random traffic with refresh against
+       a bank and timing model, queue-to-CAS and real-time bounds
+   * - ``dv/unit/timing``
+     - ``pdc_timing``
+     - x16 and x8, one and two ranks
+     - every answer for this clock and the next against a shadow model,
+       at the reset timings, the largest field values and small random
+       sets, directed tCCD_S streams and read DBI changes
+   * - ``dv/unit/dfi``
+     - ``pdc_dfi``, ``pdc_maint``
+     - default
+     - command encoding on both phases, write and read enable, data, mask,
+       fetch and ODT timing, read capture and tag pairing, unexpected read
+       data, the init sequence and refresh debt
+   * - ``dv/unit/datapath``
+     - ``pdc_datapath``
+     - default, DQ 32 three ports two merge slots, DQ 16 one port one merge
+       slot
+     - every output in every clock against reference DM, DBI, merge and
+       routing functions
+   * - ``dv/unit/csr``
+     - ``pdc_csr``
+     - four ports depth 32, two ports depth 16, one port depth 8
+     - the register header through DPI-C, reset values, masks, strobes,
+       random accesses against a register model, the static window, every
+       refusal rule, ``MRS_CMD``, ``ERR_STATUS`` and the interrupt
+   * - ``dv/unit/models``
+     - testbench models
+     - DQ 64 x16 two ranks, DQ 16 x8 one rank
+     - scripted DFI streams that break one rule each, so the PHY model,
+       device model and DFI checker must raise exactly the expected error
+
+4. Formal proofs
+================
+
+The proofs below run under SymbiYosys with ``make formal``. Each property is
+also written as concurrent SVA and checked in the unit bench of the same
+unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Method
+     - Property
+   * - ``dv/formal/timing``
+     - ``pdc_timing``
+     - k-induction of depth 8, one and two ranks, x16, a small timing set
+     - every command the tracker calls legal meets every constraint of a
+       shadow model
+   * - ``dv/formal/sched``
+     - ``pdc_sched``
+     - bounded model check of 48 clocks from reset at queue depth 4, one
+       rank, one merge slot, DM on, with legality free but never low for
+       more than three clocks in a row
+     - no queue entry waits longer than 44 clocks
+
+5. Protocol models
+==================
+
+The hazard protocol and the two-stage pick are model-checked with rumur by
+``make model``, outside CI. "Plasencia-DDRC Protocol Models" gives their
+scope, properties, omissions and results. Of its test cases, case 2 is
+replayed by the map_arb bench with lookup offsets of 0 to 2 clocks, case 7 is
+the R3 case of the sched bench, and case 3 is checked by the scoreboard in
+every test that reads a line after the B of its write.
+
+6. Mutants
+==========
+
+``dv/mutants/mutants.tsv`` holds the planted faults, one line each, drawn by
+``dv/mutants/draw.sh`` across the units with half in control logic. Each row
+gives the file, the line, the old and new text and the test that must catch
+it. ``make mutants`` applies each to a copy of the RTL and runs its test. A
+surviving mutant is listed with its reason in ``dv/mutants/waivers.tsv``.
+
+7. Coverage
+===========
+
+7.1 Method
+----------
+
+``make coverage`` builds the top-level testbench of every build in the test
+lists with ``--coverage-line --coverage-user`` in ``build/cov`` and runs every
+line of both test lists there, two runs at a time. It then runs one build of
+each unit bench of section 3 through the bench's own make target with the
+same flags. That is the first build of each bench, and the x8 two-rank build
+of the timing bench. The models bench is left out, because it holds no RTL,
+and the other builds of the benches are left out, because they reached no
+RTL line that these runs missed. The data files
+of passing runs only are merged with ``verilator_coverage``, because a failed
+run was not checked. ``dv/coverage/cov_report.py`` then reads the merged file
+and prints the figures of the RTL under ``rtl/``, the points that were never
+reached and the cover point checks.
+
+A line counts as covered when any coverage point that spans it was reached.
+A branch is one arm of an ``if`` or a ``case``, or one side of a conditional
+operator, as Verilator places its points, and counts as covered when it was
+taken. Instances of one module are added together. Line coverage runs higher
+than branch coverage, because the block of an ``always_comb`` is reached in
+every clock.
+
+The target ``coverage`` fails when a build does not build, when the line or
+branch total is below 90 percent, when an RTL cover property was never hit,
+when a scenario cover point of section 8.2 was not hit in its own run, or
+when an exclusion no longer matches its RTL line. It ends with the line
+``coverage: N passed, M failed`` over those checks.
+
+7.2 Exclusions
+--------------
+
+``dv/coverage/exclusions.txt`` gives each excluded line range with a token
+that must stay on its first line and the reason. The report fails when the
+token has moved, so every exclusion is looked at again after an RTL edit.
+The exclusions fall into the groups below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Lines
+     - Reason
+   * - Default arm of a full case
+     - ``pdc_dfi`` command encoding
+     - every command has an arm of its own
+   * - Clamp for values DDR4 never uses
+     - ``pdc_dfi`` ODT lead
+     - CWL and CL are at least 9
+   * - Clamp for refused register values
+     - ``pdc_maint_refresh`` ``REF_POSTPONE`` of 0, ``REF_PULLIN`` above 8
+     - the register block refuses these writes
+   * - Elaboration-time function
+     - ``pdc_sched_banks`` ``bank_used``
+     - called only in generate conditions
+   * - Case arms that end in ``return``
+     - ``pdc_maint`` init order, ``pdc_sched_stage2`` row legality
+     - Verilator does not count them, although the function runs
+   * - Saturation of 32-bit statistics
+     - ``pdc_axi_port_stats`` count and latency sum
+     - needs 2^32 reads or clocks
+
+Note that the last two groups are not proved unreachable. The arms that end
+in ``return`` are not measured, and statistics saturation is not tested.
+
+7.3 Results
+-----------
+
+The figures of every unit and the totals are listed below. Those with the
+exclusions of section 7.2 were printed by ``make coverage`` on the tree as it
+stood when this document was written. Those without exclusions were read from
+the same merged data by ``cov_report.py`` with an empty exclusion list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Lines, no exclusions
+     - Branches, no exclusions
+   * - ``pdc_axi_port``
+     - 614 / 614, 100.0 %
+     - 166 / 166, 100.0 %
+     - 617 / 617, 100.0 %
+     - 168 / 170, 98.8 %
+   * - ``pdc_map_arb``
+     - 148 / 148, 100.0 %
+     - 36 / 36, 100.0 %
+     - 148 / 148, 100.0 %
+     - 36 / 36, 100.0 %
+   * - ``pdc_sched``
+     - 588 / 588, 100.0 %
+     - 152 / 152, 100.0 %
+     - 588 / 600, 98.0 %
+     - 152 / 162, 93.8 %
+   * - ``pdc_timing``
+     - 249 / 249, 100.0 %
+     - 76 / 76, 100.0 %
+     - 249 / 249, 100.0 %
+     - 76 / 76, 100.0 %
+   * - ``pdc_maint``
+     - 290 / 301, 96.3 %
+     - 97 / 100, 97.0 %
+     - 294 / 314, 93.6 %
+     - 98 / 109, 89.9 %
+   * - ``pdc_datapath``
+     - 108 / 108, 100.0 %
+     - 40 / 40, 100.0 %
+     - 108 / 108, 100.0 %
+     - 40 / 40, 100.0 %
+   * - ``pdc_dfi``
+     - 206 / 210, 98.1 %
+     - 47 / 48, 97.9 %
+     - 208 / 214, 97.2 %
+     - 49 / 53, 92.5 %
+   * - ``pdc_csr``
+     - 257 / 257, 100.0 %
+     - 145 / 145, 100.0 %
+     - 257 / 257, 100.0 %
+     - 145 / 145, 100.0 %
+   * - ``rtl/lib``
+     - 22 / 22, 100.0 %
+     - 14 / 14, 100.0 %
+     - 22 / 22, 100.0 %
+     - 14 / 14, 100.0 %
+   * - Total
+     - 2482 / 2497, 99.4 %
+     - 773 / 777, 99.5 %
+     - 2491 / 2529, 98.5 %
+     - 778 / 805, 96.6 %
+
+Both totals meet the 90 percent target. ``pdc_top`` and the packages hold no
+coverage point. Of the 50 RTL cover properties, 49 were hit, and 12 of the 19
+scenario cover points were hit in their runs. With the builds and the check
+that every run was merged, the target printed ``coverage: 64 passed, 8
+failed``.
+
+The uncovered points left after the exclusions are listed below. Each needs a
+test rather than an exclusion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines not reached
+     - Test that would reach them
+   * - ``pdc_maint``
+     - a forced refresh while the queues drain for self-refresh or a
+       mode-register write, a refresh that completes while admission is
+       stopped, and ``SR_REQ`` cleared while owed refreshes are paid before
+       SRE
+     - refresh falling due inside a quiesce, and self-refresh abandoned
+       between PREA and SRE
+   * - ``pdc_maint``
+     - refresh debt cleared at a self-refresh entry with refreshes owed
+     - a tREFI tick in the clock of SRE
+   * - ``pdc_maint``
+     - the refresh timer step with ``T_REFI`` of at most two memory clocks
+     - none planned, because such a tREFI is not a usable setting
+   * - ``pdc_dfi``
+     - the write-fetch and enable delay clamps at the smallest and largest
+       DFI latencies
+     - init and traffic with ``DFI_WRLAT + DFI_WRDATA`` of 6 and with the
+       largest ``DFI_WRLAT`` and ``DFI_RDDATA_EN``
+
+8. Cover points
+===============
+
+8.1 RTL cover properties
+------------------------
+
+Every ``PDC_COVER`` property of the RTL is a cover point, and ``make
+coverage`` fails if one of them was never hit. Each is listed below with a
+run of the default build that hits it, unless another build or a unit bench
+is named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover property
+     - Unit
+     - Hit by
+   * - ``BypassStart``, ``BypassMidVisit``
+     - ``pdc_axi_port``
+     - ``single_rw``
+   * - ``AliasVisit``, ``RevisitingBurst``, ``RevisitWrite``,
+       ``SharedBeatMerge``
+     - ``pdc_axi_port``
+     - ``narrow_wrap``
+   * - ``ReuseBeat``, ``BankConflict``, ``SuccessorTaken``,
+       ``WaitingBurstUsed``
+     - ``pdc_axi_port``
+     - ``many_ids``
+   * - ``SuccessorTakenOnArrival``, ``ArrivalTakenAtFinish``,
+       ``StartBehindQueue``, ``StartAheadOfCandidate``
+     - ``pdc_axi_port``
+     - ``rand_all_ports`` of ``dq32_x8_r2``
+   * - ``AllSlotsBusy``
+     - ``pdc_axi_port``
+     - ``init``
+   * - ``LastBeatWaits``
+     - ``pdc_axi_port``
+     - ``backpressure``
+   * - ``PartialLine``, ``NarrowAssembly``, ``WriteWaitsForFetch``
+     - ``pdc_axi_port``
+     - ``burst_types``
+   * - ``FixedWrite``
+     - ``pdc_axi_port``
+     - ``fixed_excl``
+   * - ``CoverRtOverBe``, ``CoverReadPastHeldWrite``
+     - ``pdc_map_arb``
+     - ``rand_all_ports``
+   * - ``CoverReserveBlocks``
+     - ``pdc_map_arb``
+     - ``target2``
+   * - ``CoverLookupHold``, ``CoverInSplitHit``
+     - ``pdc_map_arb``
+     - ``partial_race``
+   * - ``CasAndRowTogether``, ``NewEntryAct``, ``WriteModeEntered``
+     - ``pdc_sched``
+     - ``burst_types``
+   * - ``ReadOnPhaseOne``
+     - ``pdc_timing``
+     - ``burst_types``
+   * - ``DllResetIssued``
+     - ``pdc_timing``
+     - ``init``
+   * - ``SelfRefreshExit``
+     - ``pdc_timing``
+     - ``self_refresh``
+   * - ``RankSwitchRead``
+     - ``pdc_timing``
+     - ``rand_all_ports`` of ``dq32_x8_r2``
+   * - ``PulledInRefresh``
+     - ``pdc_maint``
+     - ``ref_idle``
+   * - ``RefreshForced``
+     - ``pdc_maint``
+     - ``ref_postpone``
+   * - ``ForcedRefreshWhileDraining``
+     - ``pdc_maint``
+     - never hit
+   * - ``ZqcsAfterRefresh``
+     - ``pdc_maint``
+     - ``zqcs``
+   * - ``SelfRefreshEntered``
+     - ``pdc_maint``
+     - ``self_refresh``
+   * - ``RunTimeModeWrite``
+     - ``pdc_maint``
+     - ``mrs_traffic``
+   * - ``CoverMergedWrite``, ``CoverMergeFill``
+     - ``pdc_datapath``
+     - ``partial_race``
+   * - ``CoverWriteDbi``
+     - ``pdc_datapath``
+     - ``target2_rmw``
+   * - ``CoverReadDbi``
+     - ``pdc_datapath``
+     - ``rd_dbi_switch``
+   * - ``CoverBackToBackWrite``
+     - ``pdc_datapath``
+     - ``burst_types``
+   * - ``WritesTwoClocksApart``
+     - ``pdc_dfi``
+     - ``burst_types``
+   * - ``ReadTagsBackpressured``
+     - ``pdc_dfi``
+     - ``init``
+   * - ``UnexpectedReadData``
+     - ``pdc_dfi``
+     - the dfi unit bench
+   * - ``CoverRefusedWrite``, ``CoverIrq``
+     - ``pdc_csr``
+     - ``reg_errors``
+   * - ``CoverMrsGo``
+     - ``pdc_csr``
+     - ``mrs_traffic``
+   * - ``CoverModeLoad``
+     - ``pdc_csr``
+     - ``init``
+
+``AllSlotsBusy`` and ``ReadTagsBackpressured`` are also hit in ``init`` and
+``reg_access``, which send no AXI traffic, so their counts do not show that
+traffic reached the case their names describe.
+
+8.2 Scenario cover points
+-------------------------
+
+The scenarios below are the cover points of this plan. ``dv/coverage/cover_points.txt``
+maps each to a cover property and to the run that must hit it, and ``make
+coverage`` checks the count of that property in the data file of that run
+alone. A scenario whose property is not in the RTL fails its check.
+
+The scenario cover points are listed below with the result of the same
+run of ``make coverage``. The runs are of the default build, seed 1, unless
+another build or a unit bench is named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Cover property
+     - Run
+     - Result
+   * - Refresh forced at the postpone limit
+     - ``RefreshForced``
+     - ``ref_postpone``
+     - hit
+   * - Refresh pulled in while idle
+     - ``PulledInRefresh``
+     - ``ref_idle``
+     - hit
+   * - Refresh falling due during a write drain
+     - ``RefreshInWriteDrain``
+     - ``refresh_drain``
+     - no such property
+   * - ZQCS after a refresh
+     - ``ZqcsAfterRefresh``
+     - ``zqcs``
+     - hit
+   * - Self-refresh entry
+     - ``SelfRefreshEntered``
+     - ``self_refresh``
+     - hit
+   * - Self-refresh exit
+     - ``SelfRefreshExit``
+     - ``self_refresh``
+     - hit
+   * - Mode-register write under traffic
+     - ``RunTimeModeWrite``
+     - ``mrs_traffic``
+     - hit
+   * - Merge READ filling a merge slot
+     - ``CoverMergeFill``
+     - ``partial_race``
+     - hit
+   * - Merge slot taken by a higher-class write
+     - ``MergeSlotTaken``
+     - sched unit bench
+     - no such property
+   * - Write DBI encoding
+     - ``CoverWriteDbi``
+     - ``target2_rmw``
+     - hit
+   * - Read DBI decoding
+     - ``CoverReadDbi``
+     - ``rd_dbi_switch``
+     - hit
+   * - Write mode entered at the high watermark
+     - ``WriteModeByWatermark``
+     - ``target2``
+     - no such property
+   * - Write mode entered for an urgent write
+     - ``WriteModeByUrgency``
+     - ``partial_race``
+     - no such property
+   * - Write mode entered for an age-expired write
+     - ``WriteModeByExpiry``
+     - ``target2``
+     - no such property
+   * - Column commands alternating bank groups at tCCD_S
+     - ``BankGroupAlternation``
+     - ``target3``
+     - no such property
+   * - Bank reserved for the real-time read
+     - ``RtBankReserved``
+     - ``target2``
+     - no such property
+   * - Best-effort read held by the real-time reserve
+     - ``CoverReserveBlocks``
+     - ``target2``
+     - hit
+   * - Write held by the same-line lookup
+     - ``CoverLookupHold``
+     - ``partial_race``
+     - hit
+   * - READ to the second rank
+     - ``RankSwitchRead``
+     - ``rand_all_ports`` of ``dq32_x8_r2``
+     - hit
+
+``ForcedRefreshWhileDraining`` of ``pdc_maint`` counts a forced refresh
+during the quiesce for self-refresh or a mode-register write, which is not
+the write drain of ``refresh_drain``, and no run hits it.
+
+9. Runs
+=======
+
+The runs behind the figures of this document are listed below. Each was
+made on the tree as it stood when the document was written, and the figures
+will move as the RTL changes. ``make coverage`` took about 15 minutes on a
+shared machine, most of it in the four testbench builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Runs
+     - Result
+   * - ``make coverage``
+     - 4 coverage builds, 76 top-level runs, 7 unit bench runs
+     - every build and run passed, ``coverage: 64 passed, 8 failed``
+
+``make test``, ``make formal``, ``make model`` and ``make mutants`` were not
+run for this document, so it gives no figure of theirs.

@@ -66,6 +66,7 @@ with one summary line. `.ci/run` installs the tools it needs and calls it.
 | `make test` | unit testbenches and the top-level tests on fixed seeds |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs of the timing tracker and the age bound |
+| `make coverage` | merged line, branch and cover point coverage (outside CI) |
 | `make model` | Murphi models of the ordering rules (outside CI) |
 | `make mutants` | planted one-line faults against their tests |
 | `make synth` | Yosys and OpenROAD timing of the default build on ASAP7 |
@@ -168,6 +169,16 @@ run.
   gaps in the scheduler's unit testbench: `queues_empty_o` is not compared
   with the bench's model, and the clock in which write mode starts at the
   high watermark is not checked.
+- `make coverage` fails and is not yet part of CI. It measured 99.4 percent
+  of RTL lines and 99.5 percent of branches with the exclusions of
+  `dv/coverage/exclusions.txt` (98.5 and 96.6 percent without them), but one
+  RTL cover property (a forced refresh while the queues drain for
+  self-refresh or a mode-register write) is never hit, and six scenario
+  cover points of `doc/verification.rst` have no cover property in the RTL
+  yet.
+- The testbench binaries are rebuilt by timestamp, so an RTL edit made while
+  a binary is being built can leave a stale binary in a working tree. A
+  fresh clone, as in CI, is not affected.
 - A write line held by the same-line lookup also holds the writes of every
   other port until the queued write has issued its WRITE, because
   `pdc_map_arb` has one lookup stage. Reads are not held.

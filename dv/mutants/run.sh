@@ -13,13 +13,18 @@ work=${BUILD_DIR:-$root/build}/mutants
 limit=${MUTANT_TIMEOUT:-1200}
 parallel=${MUTANT_JOBS:-$(($(nproc) / 2 > 0 ? $(nproc) / 2 : 1))}
 
+# Reason per mutant from a table of id and reason
+load_reasons() {
+  local -n reasons=$1
+  local id reason
+  while IFS=$'\t' read -r id reason; do
+    [[ $id == M* ]] && reasons[$id]=$reason
+  done <"$2"
+}
+
 declare -A waiver known
-while IFS=$'\t' read -r id reason; do
-  [[ $id == M* ]] && waiver[$id]=$reason
-done <dv/mutants/waivers.tsv
-while IFS=$'\t' read -r id reason; do
-  [[ $id == M* ]] && known[$id]=$reason
-done <dv/mutants/known_survivors.tsv
+load_reasons waiver dv/mutants/waivers.tsv
+load_reasons known dv/mutants/known_survivors.tsv
 
 # One mutant in its own copy; the verdict goes to $copy/verdict
 run_one() {

@@ -19,6 +19,8 @@ TB_SOURCES := $(TB_DIR)/pdc_dram_cfg_pkg.sv \
               $(TB_DIR)/pdc_tb_env.sv \
               $(TB_DIR)/pdc_tb_tests.sv \
               $(TB_DIR)/pdc_tb_tests_sys.sv \
+              $(TB_DIR)/pdc_tb_tests_cfg.sv \
+              $(TB_DIR)/pdc_tb_tests_cov.sv \
               $(TB_DIR)/pdc_tb_sys_probe.sv \
               $(TB_DIR)/tb_top.sv
 TB_C_SOURCES := $(TB_DIR)/pdc_sw.c
@@ -62,3 +64,17 @@ TOP_TEST_TARGETS += test-sys
 test-sys: $(addprefix tb-build-,$(BUILDS))
 	@BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" TB_TIMEOUT=$(TB_TIMEOUT) \
 	  bash dv/tests/run_top.sh dv/tests/sys_tests.txt $(TB_KNOWN_LIST)
+
+.PHONY: test-cfg
+TOP_TEST_TARGETS += test-cfg
+
+test-cfg: $(addprefix tb-build-,$(BUILDS))
+	@BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" TB_TIMEOUT=$(TB_TIMEOUT) \
+	  bash dv/tests/run_top.sh dv/tests/cfg_tests.txt $(TB_KNOWN_LIST)
+
+.PHONY: test-cov
+TOP_TEST_TARGETS += test-cov
+
+test-cov: $(addprefix tb-build-,$(BUILDS))
+	@BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" TB_TIMEOUT=$(TB_TIMEOUT) \
+	  bash dv/tests/run_top.sh dv/tests/cov_tests.txt $(TB_KNOWN_LIST)

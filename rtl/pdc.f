@@ -22,6 +22,7 @@ ${PDC_ROOT}/rtl/pdc_maint_refresh.sv
 ${PDC_ROOT}/rtl/pdc_maint.sv
 ${PDC_ROOT}/rtl/pdc_datapath.sv
 ${PDC_ROOT}/rtl/pdc_dfi_window.sv
+${PDC_ROOT}/rtl/pdc_dfi_rd.sv
 ${PDC_ROOT}/rtl/pdc_dfi.sv
 ${PDC_ROOT}/rtl/pdc_csr.sv
 ${PDC_ROOT}/rtl/pdc_top.sv

@@ -75,8 +75,6 @@ module pdc_dfi
   localparam int unsigned EnableTapWidth = $clog2(EnableLineLength);
   localparam int unsigned FetchTapWidth = $clog2(FetchLineLength);
   localparam int unsigned OffsetWidth = 8;
-  localparam int unsigned TagWidth = $bits(tag_t);
-  localparam int unsigned TagCountWidth = $clog2(RdFifoDepth + 1);
   localparam int unsigned DataClocks = 4;
   localparam int unsigned OdtClocks = 6;
   localparam logic [OffsetWidth-1:0] OdtLead = OffsetWidth'(2'd2);
@@ -492,79 +490,25 @@ module pdc_dfi
   // Read capture and in-flight tags
   // ===========================================================================
 
-  logic                     rd_push_q;
-  tag_t                     rd_push_tag_q;
-  logic                     capture_valid_q;
-  logic [    DataWidth-1:0] capture_data_q;
-  logic [    MaskWidth-1:0] capture_dbi_q;
-  logic                     beat_q;
-  logic                     paired;
-  logic                     tag_pop;
-  tag_t                     head_tag;
-  logic                     tags_empty;
-  logic [TagCountWidth-1:0] tag_count;
-  logic [TagCountWidth-1:0] tag_count_next;
-  logic                     fifo_ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_push_q       <= 1'b0;
-      rd_push_tag_q   <= '0;
-      capture_valid_q <= 1'b0;
-      capture_data_q  <= '0;
-      capture_dbi_q   <= '0;
-      beat_q          <= 1'b0;
-      fifo_ready_q    <= 1'b0;
-    end else begin
-      rd_push_q       <= rd_now;
-      rd_push_tag_q   <= cas_cmd_i.tag;
-      capture_valid_q <= |dfi_rddata_valid_i;
-      if (|dfi_rddata_valid_i) begin
-        for (int unsigned p = 0; p < Phases; p++) begin
-          capture_data_q[p*2*DQ_WIDTH+:2*DQ_WIDTH] <= dfi_rddata_i[p];
-          capture_dbi_q[p*DQ_WIDTH/4+:DQ_WIDTH/4]  <= dfi_rddata_dbi_i[p];
-        end
-      end
-      if (paired) begin
-        beat_q <= !beat_q;
-      end
-      fifo_ready_q <= (tag_count_next <= TagCountWidth'(RdFifoDepth - 2));
-    end
-  end
-
-  // Ready is derived from the count, so the full flag stays open
-  // verilator lint_off PINCONNECTEMPTY
-  pdc_fifo #(
-      .Width(TagWidth),
-      .Depth(RdFifoDepth)
-  ) u_rd_tags (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rd_push_q),
-      .data_i (rd_push_tag_q),
-      .pop_i  (tag_pop),
-      .data_o (head_tag),
-      .empty_o(tags_empty),
-      .full_o (),
-      .count_o(tag_count)
+  pdc_dfi_rd #(
+      .DQ_WIDTH(DQ_WIDTH)
+  ) u_rd (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .rd_issue_i         (rd_now),
+      .rd_issue_tag_i     (cas_cmd_i.tag),
+      .rd_fifo_ready_o    (rd_fifo_ready_o),
+      .rd_inflight_empty_o(rd_inflight_empty_o),
+      .rd_valid_o         (rd_valid_o),
+      .rd_tag_o           (rd_tag_o),
+      .rd_beat_o          (rd_beat_o),
+      .rd_data_o          (rd_data_o),
+      .rd_dbi_o           (rd_dbi_o),
+      .unexpected_rd_o    (unexpected_rd_o),
+      .dfi_rddata_i       (dfi_rddata_i),
+      .dfi_rddata_valid_i (dfi_rddata_valid_i),
+      .dfi_rddata_dbi_i   (dfi_rddata_dbi_i)
   );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign paired              = capture_valid_q && !tags_empty;
-  assign tag_pop             = paired && beat_q;
-
-  // A READ chosen in this clock is pushed in the next one, and a READ in the
-  // push register may still be counted, so ready leaves room for both.
-  assign tag_count_next      = tag_count + TagCountWidth'(rd_push_q) - TagCountWidth'(tag_pop);
-
-  assign rd_fifo_ready_o     = fifo_ready_q;
-  assign rd_inflight_empty_o = tags_empty && !capture_valid_q && !rd_push_q;
-  assign rd_valid_o          = paired;
-  assign rd_tag_o            = head_tag;
-  assign rd_beat_o           = beat_q;
-  assign rd_data_o           = capture_data_q;
-  assign rd_dbi_o            = capture_dbi_q;
-  assign unexpected_rd_o     = capture_valid_q && tags_empty;
 
   // ===========================================================================
   // Assertions
@@ -578,14 +522,11 @@ module pdc_dfi
   `PDC_ASSERT(WritePhaseMatchesLatency, !wr_now || (cas_cmd_i.phase == wr_phase))
   `PDC_ASSERT(ReadPhaseMatchesLatency, !rd_now || (cas_cmd_i.phase == rd_phase))
   `PDC_ASSERT(FetchBeatsApart, !(fetch_line_q[0].valid && fetch_beat1_q))
-  `PDC_ASSERT(ReadValidBothPhases, dfi_rddata_valid_i == '0 || dfi_rddata_valid_i == '1)
   `PDC_ASSERT_KNOWN(CommandKnown, {dfi_act_n_o, dfi_address_o, dfi_bank_o, dfi_bg_o, dfi_cs_n_o,
                                    dfi_cke_o, dfi_odt_o, dfi_reset_n_o})
   `PDC_ASSERT_KNOWN(EnableKnown, {dfi_wrdata_en_o, dfi_rddata_en_o, dfi_init_start_o})
-  `PDC_ASSERT_KNOWN(ReturnKnown, {rd_valid_o, unexpected_rd_o, wr_fetch_o, rd_fifo_ready_o})
+  `PDC_ASSERT_KNOWN(FetchKnown, wr_fetch_o)
 
   `PDC_COVER(WritesTwoClocksApart, wr_now && $past(wr_now, 2))
-  `PDC_COVER(ReadTagsBackpressured, !rd_fifo_ready_o)
-  `PDC_COVER(UnexpectedReadData, unexpected_rd_o)
 
 endmodule

@@ -5,7 +5,7 @@
 COV_DIR     := $(BUILD_DIR)/cov
 COV_JOBS    ?= 2
 COV_VFLAGS  := --coverage-line --coverage-user
-COV_LISTS   := dv/tests/top_tests.txt dv/tests/sys_tests.txt
+COV_LISTS   := dv/tests/top_tests.txt dv/tests/sys_tests.txt dv/tests/cfg_tests.txt dv/tests/cov_tests.txt
 COV_TIMEOUT ?= $(TB_TIMEOUT)
 COV_REPORT  := python3 dv/coverage/cov_report.py
 

@@ -1,0 +1,21 @@
+// =============================================================================
+// pdc_tb_tests_cov.sv : coverage closure and quiesce cases
+// =============================================================================
+
+package pdc_tb_cov_tests_pkg;
+  import pdc_tb_pkg::*;
+  import pdc_tb_env_pkg::*;
+  import pdc_tb_tests_pkg::*;
+  import pdc_tb_sys_tests_pkg::*;
+
+  // ===========================================================================
+  // Factory
+  // ===========================================================================
+
+  function automatic pdc_tb_test create_cov_test(string name, pdc_tb_env env);
+    case (name)
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

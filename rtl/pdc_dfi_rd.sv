@@ -1,0 +1,124 @@
+// =============================================================================
+// pdc_dfi_rd.sv : DFI read capture and in-flight read tags
+// =============================================================================
+
+module pdc_dfi_rd
+  import pdc_pkg::*;
+#(
+    parameter  int unsigned DQ_WIDTH  = 64,
+    localparam int unsigned DataWidth = 4 * DQ_WIDTH,
+    localparam int unsigned MaskWidth = DataWidth / 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Issued READs
+    input  logic rd_issue_i,
+    input  tag_t rd_issue_tag_i,
+    output logic rd_fifo_ready_o,
+    output logic rd_inflight_empty_o,
+
+    // Captured read data
+    output logic                 rd_valid_o,
+    output tag_t                 rd_tag_o,
+    output logic                 rd_beat_o,
+    output logic [DataWidth-1:0] rd_data_o,
+    output logic [MaskWidth-1:0] rd_dbi_o,
+    output logic                 unexpected_rd_o,
+
+    // DFI read data
+    input logic [Phases-1:0][2*DQ_WIDTH-1:0] dfi_rddata_i,
+    input logic [Phases-1:0]                 dfi_rddata_valid_i,
+    input logic [Phases-1:0][DQ_WIDTH/4-1:0] dfi_rddata_dbi_i
+);
+
+  `include "pdc_assert.svh"
+
+  localparam int unsigned TagWidth = $bits(tag_t);
+  localparam int unsigned TagCountWidth = $clog2(RdFifoDepth + 1);
+
+  logic                     rd_push_q;
+  tag_t                     rd_push_tag_q;
+  logic                     capture_valid_q;
+  logic [    DataWidth-1:0] capture_data_q;
+  logic [    MaskWidth-1:0] capture_dbi_q;
+  logic                     beat_q;
+  logic                     paired;
+  logic                     tag_pop;
+  tag_t                     head_tag;
+  logic                     tags_empty;
+  logic [TagCountWidth-1:0] tag_count;
+  logic [TagCountWidth-1:0] tag_count_next;
+  logic                     fifo_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_push_q       <= 1'b0;
+      rd_push_tag_q   <= '0;
+      capture_valid_q <= 1'b0;
+      capture_data_q  <= '0;
+      capture_dbi_q   <= '0;
+      beat_q          <= 1'b0;
+      fifo_ready_q    <= 1'b0;
+    end else begin
+      rd_push_q       <= rd_issue_i;
+      rd_push_tag_q   <= rd_issue_tag_i;
+      capture_valid_q <= |dfi_rddata_valid_i;
+      if (|dfi_rddata_valid_i) begin
+        for (int unsigned p = 0; p < Phases; p++) begin
+          capture_data_q[p*2*DQ_WIDTH+:2*DQ_WIDTH] <= dfi_rddata_i[p];
+          capture_dbi_q[p*DQ_WIDTH/4+:DQ_WIDTH/4]  <= dfi_rddata_dbi_i[p];
+        end
+      end
+      if (paired) begin
+        beat_q <= !beat_q;
+      end
+      fifo_ready_q <= (tag_count_next <= TagCountWidth'(RdFifoDepth - 2));
+    end
+  end
+
+  // Ready is derived from the count, so the full flag stays open
+  // verilator lint_off PINCONNECTEMPTY
+  pdc_fifo #(
+      .Width(TagWidth),
+      .Depth(RdFifoDepth)
+  ) u_rd_tags (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rd_push_q),
+      .data_i (rd_push_tag_q),
+      .pop_i  (tag_pop),
+      .data_o (head_tag),
+      .empty_o(tags_empty),
+      .full_o (),
+      .count_o(tag_count)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign paired              = capture_valid_q && !tags_empty;
+  assign tag_pop             = paired && beat_q;
+
+  // A READ chosen in this clock is pushed in the next one, and a READ in the
+  // push register may still be counted, so ready leaves room for both.
+  assign tag_count_next      = tag_count + TagCountWidth'(rd_push_q) - TagCountWidth'(tag_pop);
+
+  assign rd_fifo_ready_o     = fifo_ready_q;
+  assign rd_inflight_empty_o = tags_empty && !capture_valid_q && !rd_push_q;
+  assign rd_valid_o          = paired;
+  assign rd_tag_o            = head_tag;
+  assign rd_beat_o           = beat_q;
+  assign rd_data_o           = capture_data_q;
+  assign rd_dbi_o            = capture_dbi_q;
+  assign unexpected_rd_o     = capture_valid_q && tags_empty;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `PDC_ASSERT(ReadValidBothPhases, dfi_rddata_valid_i == '0 || dfi_rddata_valid_i == '1)
+  `PDC_ASSERT_KNOWN(ReturnKnown, {rd_valid_o, unexpected_rd_o, rd_fifo_ready_o})
+
+  `PDC_COVER(ReadTagsBackpressured, !rd_fifo_ready_o)
+  `PDC_COVER(UnexpectedReadData, unexpected_rd_o)
+
+endmodule

@@ -9,7 +9,12 @@ module pdc_sched
     parameter int unsigned DEVICE_WIDTH = 16,
     parameter int unsigned RANKS        = 1,
     parameter int unsigned QUEUE_DEPTH  = 32,
-    parameter int unsigned MERGE_SLOTS  = 4
+    parameter int unsigned MERGE_SLOTS  = 4,
+    // With an expired read waiting, write mode ends after WRITE_BURST_LIMIT
+    // WRITEs, or after TURN_CLOCKS clocks when the writes cannot issue. The
+    // read turn that follows is bounded the same way.
+    parameter int unsigned WRITE_BURST_LIMIT = 16,
+    parameter int unsigned TURN_CLOCKS       = 64
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -62,11 +67,6 @@ module pdc_sched
   localparam int unsigned Groups = RANKS << bg_bits(DEVICE_WIDTH);
   localparam int unsigned BurstBits = burst_idx_bits(DQ_WIDTH);
 
-  // With an expired read waiting, write mode ends after this many WRITEs, or
-  // after TurnClocks clocks when the writes cannot issue. The read turn that
-  // follows is bounded the same way.
-  localparam int unsigned WriteBurstLimit = 16;
-  localparam int unsigned TurnClocks = 64;
   localparam int unsigned EntryBits = $clog2(QUEUE_DEPTH);
 
   `PDC_ASSERT_STATIC(QueueDepthLegal, QUEUE_DEPTH >= 2 && QUEUE_DEPTH <= QueueDepthMax)
@@ -442,8 +442,8 @@ module pdc_sched
   logic [QueueCountWidth-1:0] wq_count_q;
 
   pdc_sched_dir #(
-      .WRITE_BURST_LIMIT(WriteBurstLimit),
-      .TURN_CLOCKS      (TurnClocks)
+      .WRITE_BURST_LIMIT(WRITE_BURST_LIMIT),
+      .TURN_CLOCKS      (TURN_CLOCKS)
   ) u_dir (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

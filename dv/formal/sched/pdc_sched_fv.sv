@@ -134,7 +134,10 @@ module pdc_sched_fv
       .DEVICE_WIDTH(16),
       .RANKS       (1),
       .QUEUE_DEPTH (QUEUE_DEPTH),
-      .MERGE_SLOTS (1)
+      .MERGE_SLOTS (1),
+      // Turn limits shrunk so the bound stays within a depth the solver can reach
+      .WRITE_BURST_LIMIT(4),
+      .TURN_CLOCKS      (8)
   ) u_dut (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -163,10 +166,6 @@ module pdc_sched_fv
       .cas_cmd_o          (cas_cmd),
       .status_o           (status)
   );
-
-  // The turn limits shrink to WriteBurstLimit 4 and TurnClocks 8, so the
-  // bound stays within a depth the solver can reach.
-  defparam u_dut.u_dir.WRITE_BURST_LIMIT = 4; defparam u_dut.u_dir.TURN_CLOCKS = 8;
 
   // ===========================================================================
   // Age bound

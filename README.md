@@ -70,6 +70,7 @@ with one summary line. `.ci/run` installs the tools it needs and calls it.
 | `make model` | Murphi models of the ordering rules (outside CI) |
 | `make mutants` | planted one-line faults against their tests |
 | `make synth` | Yosys and OpenROAD timing of the default build on ASAP7 |
+| `make depth UNIT=m` | longest gate path of one unit in generic gates, a quick check while pipelining |
 | `make pnr` | layout of a reduced build (not yet run) |
 
 ## Real-time read bound

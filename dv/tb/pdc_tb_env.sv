@@ -42,6 +42,11 @@ package pdc_tb_env_pkg;
     longint unsigned      r_valid_since;
     bit                   r_waiting;
 
+    // Answered writes and accepted reads, kept while a test watches them
+    bit                   keep_history;
+    pdc_tb_txn            answered_writes             [$];
+    pdc_tb_txn            accepted_reads              [$];
+
     function new(virtual pdc_tb_axi_if vif, int unsigned port, pdc_tb_scoreboard scoreboard);
       this.vif        = vif;
       this.port       = port;
@@ -82,6 +87,8 @@ package pdc_tb_env_pkg;
       w_beat     = 0;
       writes_accepted.delete();
       reads_accepted.delete();
+      answered_writes.delete();
+      accepted_reads.delete();
       reads_in_flight = 0;
       aw_fire         = 0;
       w_fire          = 0;
@@ -264,6 +271,7 @@ package pdc_tb_env_pkg;
           pdc_tb_txn done = writes_accepted.pop_front();
           done.response_done  = 1;
           done.response_cycle = cycle;
+          if (keep_history) answered_writes.push_back(done);
         end
         if (vif.bvalid && vif.bready) scoreboard.on_b(port, int'(vif.bid), vif.bresp);
 
@@ -274,6 +282,7 @@ package pdc_tb_env_pkg;
           ar_current.addr_cycle    = cycle;
           reads_accepted[ar_current.id].push_back(ar_current);
           reads_in_flight++;
+          if (keep_history) accepted_reads.push_back(ar_current);
         end
 
         if (vif.rvalid && !r_waiting) begin

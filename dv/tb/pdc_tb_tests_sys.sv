@@ -448,16 +448,21 @@ package pdc_tb_sys_tests_pkg;
     virtual task run();
       real         busy_map1;
       real         busy_map0;
+      real         busy_map2;
       int unsigned refreshes_map1;
       int unsigned refreshes_map0;
+      int unsigned refreshes_map2;
 
       stream(MapRowColumnBank, busy_map1, refreshes_map1);
       stream(MapRowBankColumn, busy_map0, refreshes_map0);
-      $display("target3: map1 %0.1f%% (limit 90%%), map0 %0.1f%%", busy_map1, busy_map0);
-      $display("target3: refreshes in window map1 %0d, map0 %0d", refreshes_map1, refreshes_map0);
+      stream(MapXor, busy_map2, refreshes_map2);
+      $display("target3: map1 %0.1f%% (limit 90%%), map0 %0.1f%%, map2 %0.1f%%", busy_map1,
+               busy_map0, busy_map2);
+      $display("target3: refreshes in window map1 %0d, map0 %0d, map2 %0d", refreshes_map1,
+               refreshes_map0, refreshes_map2);
       if (busy_map1 < 90.0)
         tb_error($sformatf("data bus busy %0.1f%% under map mode 1, limit 90%%", busy_map1));
-      if (refreshes_map1 < 2 || refreshes_map0 < 2)
+      if (refreshes_map1 < 2 || refreshes_map0 < 2 || refreshes_map2 < 2)
         tb_error("fewer than two refreshes in a measurement window");
     endtask
   endclass

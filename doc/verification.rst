@@ -230,7 +230,7 @@ The tests are listed below.
      - real-time read latency against the bound of the README, three
        ports saturating with refresh on, DM on or read-modify-write
    * - ``target3``
-     - data bus busy for sequential reads in map modes 1 and 0
+     - data bus busy for sequential reads in map modes 1, 0 and 2
    * - ``partial_race``
      - partial writes with DM off racing reads of the line
    * - ``refresh_drain``
@@ -252,6 +252,31 @@ The tests are listed below.
      - mode-register writes while traffic runs
    * - ``r1``, ``r2``, ``r10``, ``r11``
      - the design review cases R1, R2, R10 and R11
+   * - ``rand_config``
+     - one legal configuration per seed, printed at the start: map mode,
+       data modes, timings at or above their reset values with matching
+       mode-register images and PHY latencies, watermarks, age limits,
+       real-time and refresh settings. Then mixed random traffic with
+       backpressure on every port
+   * - ``be_wait``
+     - target 2 traffic at the reset, shortest and largest age limits. The
+       worst best-effort wait from AR to the READ of its first line and from
+       B to the WRITE is measured at the pins, and the shortest limits must
+       not give a longer worst wait than the largest. The real-time bound
+       must hold in every run
+   * - ``write_hold_stream``
+     - write throughput of a streaming port alone and beside a port that
+       rewrites one line with narrow or partial writes. The streaming port
+       must not lose more than the rewriter takes
+   * - ``wr_watermark``
+     - writes queued at the first WRITE of every drain (B responses less
+       WRITEs) against a non-reset ``WQ_HIGH``, with reads waiting and no
+       urgent or expired write. A drain must not start below the watermark
+       and must start within tRAS + tRP + tFAW + tRCD + RL + 6 - CWL memory
+       clocks and four clocks of reaching it
+   * - ``rt_reserve_edge``
+     - best-effort line reads with ``RT_RESERVE`` at the queue depth less
+       one line, with the real-time class on and off
 
 3. Unit benches
 ===============

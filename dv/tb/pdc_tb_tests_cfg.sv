@@ -472,8 +472,8 @@ package pdc_tb_cfg_tests_pkg;
       int unsigned     unwritten;
       string           worst_case;
 
-      // Every run draws the same traffic. As in target 2, the first read beat
-      // comes 10 memory clocks after the read enable.
+      // Every run starts its traffic from the test seed. As in target 2, the
+      // first read beat comes 10 memory clocks after the read enable.
       void'($urandom(env.seed));
       pdc_dram_cfg_pkg::cfg.read_delay       = 3;
       pdc_dram_cfg_pkg::cfg.read_gap_percent = 0;

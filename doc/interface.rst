@@ -307,6 +307,10 @@ Each port can hold ``BUFFER_LINES`` read lines in flight. The real-time port
 (``RT_PORT``) holds at most ``RT_MAX_LINES`` read lines in flight, counted from
 acceptance to the last beat of the line on R, and stalls further lines until
 one completes.
+A WRAP read that wraps back into its first line holds that line while it
+visits the next one, so RT_MAX_LINES is at least 2. While the real-time class
+is enabled, a read line of any other port enters the read queue only if at
+least ``RT_RESERVE`` entries stay free after it.
 
 5.3 Writes
 ----------
@@ -1023,12 +1027,12 @@ static rule of section 11.1.
      - RT_RESERVE
      - dynamic
      - 4
-     - 5:0 read-queue entries kept for the real-time port
+     - 5:0 read-queue entries kept free for the real-time port
    * - 0x118
      - RT_MAX_LINES
      - dynamic
      - 4
-     - 5:0 read lines in flight on the real-time port, 1 to BUFFER_LINES
+     - 5:0 read lines in flight on the real-time port, 2 to BUFFER_LINES
    * - 0x140 + 4n
      - MR0 to MR6
      - dynamic
@@ -1091,7 +1095,7 @@ refused write also sets ``ERR_STATUS.REFUSED_WRITE``.
    * - write of MAP_MODE
      - value 3
    * - write of RT_RESERVE
-     - value not below QUEUE_DEPTH
+     - value above QUEUE_DEPTH less the bursts of one line
    * - write of WQ_HIGH or WQ_LOW
      - value 0 or above QUEUE_DEPTH, or low not below high afterwards; the
        whole 32-bit value after the byte strobes is checked, as for

@@ -5,6 +5,7 @@
 module pdc_csr
   import pdc_pkg::*;
 #(
+    parameter int unsigned DQ_WIDTH    = 64,
     parameter int unsigned RANKS       = 1,
     parameter int unsigned QUEUE_DEPTH = 32,
     parameter int unsigned PORTS       = 4
@@ -438,7 +439,7 @@ module pdc_csr
         end
         AddrRefPullin: refuse = refuse || new_ref_pullin > RefLimitMax;
         AddrRtMaxLines: begin
-          refuse = new_rt_max_lines == '0 || new_rt_max_lines > 6'(BufferLinesMax);
+          refuse = new_rt_max_lines < 6'd2 || new_rt_max_lines > 6'(BufferLinesMax);
         end
         AddrMrsCmd: begin
           refuse = mrs_go && (mrs_busy || !maint_status_i.init_done || new_mrs_index > MrIndexLast);
@@ -450,7 +451,7 @@ module pdc_csr
         AddrWqLow: begin
           refuse = new_wq_low == 0 || new_wq_low > QUEUE_DEPTH || new_wq_low >= 32'(cfg_q.wq_high);
         end
-        AddrRtReserve: refuse = new_rt_reserve >= QUEUE_DEPTH;
+        AddrRtReserve: refuse = new_rt_reserve > QUEUE_DEPTH - bursts_per_line(DQ_WIDTH);
         AddrMr5:       refuse = new_mr5[Mr5DmBit] && new_mr5[Mr5WrDbiBit];
         default:       ;
       endcase

@@ -475,6 +475,7 @@ module pdc_top
   // ===========================================================================
 
   pdc_csr #(
+      .DQ_WIDTH   (DQ_WIDTH),
       .RANKS      (RANKS),
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .PORTS      (PORTS)

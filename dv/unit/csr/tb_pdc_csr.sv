@@ -5,9 +5,13 @@
 module tb_pdc_csr;
   import pdc_pkg::*;
 
+  parameter int unsigned DQ_WIDTH = 64;
   parameter int unsigned RANKS = 1;
   parameter int unsigned QUEUE_DEPTH = 32;
   parameter int unsigned PORTS = 4;
+
+  // Bursts of 8 beats of DQ_WIDTH bits in a 64-byte line
+  localparam int unsigned LineBurstsModel = 64 / DQ_WIDTH;
 
   // ===========================================================================
   // Register header through DPI-C
@@ -76,6 +80,7 @@ module tb_pdc_csr;
   always #5 clk_i = ~clk_i;
 
   pdc_csr #(
+      .DQ_WIDTH   (DQ_WIDTH),
       .RANKS      (RANKS),
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .PORTS      (PORTS)
@@ -240,10 +245,10 @@ module tb_pdc_csr;
       return (field & const_of("PDC_MR5_DM")) != 0 && (field & const_of("PDC_MR5_WR_DBI")) != 0;
       "PDC_WQ_HIGH": return merged == 0 || merged > QUEUE_DEPTH || merged <= model["PDC_WQ_LOW"];
       "PDC_WQ_LOW": return merged == 0 || merged > QUEUE_DEPTH || merged >= model["PDC_WQ_HIGH"];
-      "PDC_RT_RESERVE": return merged >= QUEUE_DEPTH;
+      "PDC_RT_RESERVE": return merged > QUEUE_DEPTH - LineBurstsModel;
       "PDC_REF_POSTPONE": return field == 0 || field > 8;
       "PDC_REF_PULLIN": return field > 8;
-      "PDC_RT_MAX_LINES": return field == 0 || field > BufferLinesMax;
+      "PDC_RT_MAX_LINES": return field < 2 || field > BufferLinesMax;
       default: return 1'b0;
     endcase
   endfunction
@@ -719,9 +724,14 @@ module tb_pdc_csr;
     set_field("PDC_WQ_LOW", depth / 4, 1'b0);
     set_field("PDC_WQ_HIGH", depth - depth / 4, 1'b0);
 
-    // Real-time reserve below the depth
+    // Real-time reserve leaves room for one best-effort line
     set_field("PDC_RT_RESERVE", depth, 1'b1);
-    set_field("PDC_RT_RESERVE", depth - 1, 1'b0);
+    set_field("PDC_RT_RESERVE", depth - LineBurstsModel + 1, 1'b1);
+    set_field("PDC_RT_RESERVE", depth - LineBurstsModel, 1'b0);
+
+    // A WRAP read holds its first line while it visits a second one
+    set_field("PDC_RT_MAX_LINES", 1, 1'b1);
+    set_field("PDC_RT_MAX_LINES", 2, 1'b0);
     set_field("PDC_RT_RESERVE", 0, 1'b0);
     set_field("PDC_RT_RESERVE", 4, 1'b0);
 

@@ -7,7 +7,7 @@ UNIT_TARGETS += unit-csr
 CSR_BUILDS         := default p2_d16 p1_d8
 CSR_PARAMS_default :=
 CSR_PARAMS_p2_d16  := -GPORTS=2 -GQUEUE_DEPTH=16
-CSR_PARAMS_p1_d8   := -GPORTS=1 -GQUEUE_DEPTH=8
+CSR_PARAMS_p1_d8   := -GPORTS=1 -GQUEUE_DEPTH=8 -GDQ_WIDTH=16
 
 .PHONY: unit-csr
 unit-csr: $(addprefix unit-csr-,$(CSR_BUILDS))

@@ -308,9 +308,9 @@ Each port can hold ``BUFFER_LINES`` read lines in flight. The real-time port
 acceptance to the last beat of the line on R, and stalls further lines until
 one completes.
 A WRAP read that wraps back into its first line holds that line while it
-visits the next one, so RT_MAX_LINES is at least 2. While the real-time class
-is enabled, a read line of any other port enters the read queue only if at
-least ``RT_RESERVE`` entries stay free after it.
+visits the next one, so RT_MAX_LINES is at least 2. A read line of any other
+port enters the read queue only if at least ``RT_RESERVE`` entries stay free
+after it.
 
 5.3 Writes
 ----------

@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab, model, mutants, synth
+# Makefile : lint, test, elab, coverage, model, mutants, synth
 # =============================================================================
 
 export PDC_ROOT := $(CURDIR)
@@ -91,14 +91,21 @@ clean:
 # CI: every per-landing check, one closing line
 # -----------------------------------------------------------------------------
 
-CI_STEPS ?= lint elab test formal mutants
+# The coverage step runs every unit bench and top-level test of make test on
+# instrumented builds with the same pass rules, so test is not run again
+CI_STEPS    ?= lint elab coverage formal mutants
+CI_COV_JOBS ?= 3
 
-# Steps run side by side, each with its own log, and are reported in order
+# Steps run side by side, each with its own log and time, and are reported in
+# order
 ci:
 	@mkdir -p $(BUILD_DIR)/ci
 	@for step in $(CI_STEPS); do \
-	  ( $(MAKE) --no-print-directory -j$(CI_JOBS) $$step > $(BUILD_DIR)/ci/$$step.log 2>&1; \
-	    echo $$? > $(BUILD_DIR)/ci/$$step.status ) & \
+	  ( start=$$(date +%s); \
+	    $(MAKE) --no-print-directory -j$(CI_JOBS) COV_JOBS=$(CI_COV_JOBS) $$step \
+	      > $(BUILD_DIR)/ci/$$step.log 2>&1; \
+	    echo $$? > $(BUILD_DIR)/ci/$$step.status; \
+	    echo "ci: step $$step took $$(( $$(date +%s) - start )) s" >> $(BUILD_DIR)/ci/$$step.log ) & \
 	done; wait; \
 	pass=0; fail=0; \
 	for step in $(CI_STEPS); do \

@@ -48,33 +48,33 @@ $(BUILD_DIR)/tb_%/Vtb_top: $(TB_SOURCES) $(TB_C_SOURCES) $(TB_RTL_DEPS)
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # -----------------------------------------------------------------------------
-# Test list: build, test and seed per line
+# Test lists: build, test and seed per line
 # -----------------------------------------------------------------------------
 
-.PHONY: test-top
-TOP_TEST_TARGETS += test-top
+TOP_LISTS := dv/tests/top_tests.txt dv/tests/sys_tests.txt dv/tests/cfg_tests.txt \
+             dv/tests/cov_tests.txt
+TOP_JOBS  ?= 1
+TOP_RUN    = BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" TB_TIMEOUT=$(TB_TIMEOUT) TOP_JOBS=$(TOP_JOBS) \
+             bash dv/tests/run_top.sh
+
+.PHONY: test-top test-sys test-cfg test-cov
+TOP_TEST_TARGETS += test-top test-sys test-cfg test-cov
 
 test-top: $(addprefix tb-build-,$(BUILDS))
-	@BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" TB_TIMEOUT=$(TB_TIMEOUT) \
-	  bash dv/tests/run_top.sh $(TB_TEST_LIST) $(TB_KNOWN_LIST)
-
-.PHONY: test-sys
-TOP_TEST_TARGETS += test-sys
+	@$(TOP_RUN) $(TB_KNOWN_LIST) $(TB_TEST_LIST)
 
 test-sys: $(addprefix tb-build-,$(BUILDS))
-	@BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" TB_TIMEOUT=$(TB_TIMEOUT) \
-	  bash dv/tests/run_top.sh dv/tests/sys_tests.txt $(TB_KNOWN_LIST)
-
-.PHONY: test-cfg
-TOP_TEST_TARGETS += test-cfg
+	@$(TOP_RUN) $(TB_KNOWN_LIST) dv/tests/sys_tests.txt
 
 test-cfg: $(addprefix tb-build-,$(BUILDS))
-	@BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" TB_TIMEOUT=$(TB_TIMEOUT) \
-	  bash dv/tests/run_top.sh dv/tests/cfg_tests.txt $(TB_KNOWN_LIST)
-
-.PHONY: test-cov
-TOP_TEST_TARGETS += test-cov
+	@$(TOP_RUN) $(TB_KNOWN_LIST) dv/tests/cfg_tests.txt
 
 test-cov: $(addprefix tb-build-,$(BUILDS))
-	@BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" TB_TIMEOUT=$(TB_TIMEOUT) \
-	  bash dv/tests/run_top.sh dv/tests/cov_tests.txt $(TB_KNOWN_LIST)
+	@$(TOP_RUN) $(TB_KNOWN_LIST) dv/tests/cov_tests.txt
+
+# One run named build__test__seed, without the known failures, as the test of
+# a mutant
+top-run-%:
+	@mkdir -p $(BUILD_DIR)
+	@echo "$(subst __, ,$*)" > $(BUILD_DIR)/top-run-$*.txt
+	@$(TOP_RUN) /dev/null $(BUILD_DIR)/top-run-$*.txt

@@ -35,10 +35,12 @@ def read_points(path):
     points = collections.defaultdict(int)
     lines = {}
     with open(path, encoding="latin-1") as data:
-        for text in data:
+        for number, text in enumerate(data, 1):
+            if not text.strip() or text.startswith("#"):
+                continue
             match = re.match(r"C '(.*)' (\d+)$", text.rstrip("\n"))
             if not match:
-                continue
+                sys.exit(f"{path}:{number}: unparsed line")
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
             where = fields.get("f", "")
             if "/rtl/" not in where:
@@ -131,7 +133,9 @@ def main():
         if stale(exclusion):
             checks.append((False, f"exclusion {exclusion[0]} {exclusion[1]} no longer holds {exclusion[2]}"))
 
-    # Runs and builds
+    # Runs and builds. A known failure is left out without failing the
+    # report, and every passing run must have left its data file.
+    data_dir = os.path.join(os.path.dirname(args.data), "data")
     runs = collections.Counter()
     for result in sorted(glob.glob(os.path.join(args.runs, "*"))):
         with open(result) as text:
@@ -139,11 +143,22 @@ def main():
         if result.endswith(".fail"):
             checks.append((False, f"build {status[2]}"))
             continue
+        if not status or status[0] not in ("PASS", "FAIL", "KNOWN"):
+            checks.append((False, f"run record {result} unparsed"))
+            continue
         runs[status[0]] += 1
         if status[0] != "PASS":
             print("  ".join(status))
-    print(f"runs merged: {runs['PASS']}, left out: {runs['FAIL']}")
-    checks.append((runs["FAIL"] == 0 and runs["PASS"] > 0, "every run merged"))
+            continue
+        name = os.path.basename(result)
+        if name.endswith(".unit"):
+            data = "unit__" + name[:-5] + ".dat"
+        else:
+            data = "top__" + name[:-4] + ".dat"
+        if not os.path.exists(os.path.join(data_dir, data)):
+            checks.append((False, f"data file {data} of a passing run"))
+    print(f"runs merged: {runs['PASS']}, failed: {runs['FAIL']}, known failing: {runs['KNOWN']}")
+    checks.append((runs["FAIL"] == 0 and runs["PASS"] > 0, "every run passed and merged"))
 
     # Lines and branches per unit
     line_hits = collections.defaultdict(int)
@@ -188,7 +203,6 @@ def main():
                    f"branch coverage {percent(*total_branches):.1f}% of {TARGET}%"))
 
     # RTL cover properties
-    data_dir = os.path.join(os.path.dirname(args.data), "data")
     per_run = {}
     if args.detail:
         for data in sorted(glob.glob(os.path.join(data_dir, "*.dat"))):

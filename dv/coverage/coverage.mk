@@ -1,27 +1,25 @@
 # =============================================================================
-# coverage.mk : merged RTL line, branch and cover point coverage
+# coverage.mk : tests on instrumented builds, merged coverage and cover points
 # =============================================================================
 
 COV_DIR     := $(BUILD_DIR)/cov
 COV_JOBS    ?= 2
 COV_VFLAGS  := --coverage-line --coverage-user
-COV_LISTS   := dv/tests/top_tests.txt dv/tests/sys_tests.txt dv/tests/cfg_tests.txt dv/tests/cov_tests.txt
 COV_TIMEOUT ?= $(TB_TIMEOUT)
 COV_REPORT  := python3 dv/coverage/cov_report.py
 
-# Top-level runs named build__test__seed
-COV_TOP_RUNS  := $(shell awk '$$1 ~ /^[a-z]/ && NF >= 3 {print $$1 "__" $$2 "__" $$3}' $(COV_LISTS))
-COV_TB_BUILDS := $(sort $(foreach run,$(COV_TOP_RUNS),$(firstword $(subst __, ,$(run)))))
+# Every build that a test list names
+COV_TB_BUILDS := $(sort $(shell awk '$$1 ~ /^[a-z]/ && NF >= 3 {print $$1}' $(TOP_LISTS)))
 
-# First build of each unit bench. The other builds of a bench add no RTL
-# coverage and would double the time of the target.
-COV_UNIT_RUNS  = unit-axi_port-dq$(firstword $(AXI_PORT_BUILDS)) \
-                 unit-csr-$(firstword $(CSR_BUILDS)) \
-                 unit-datapath-$(firstword $(DATAPATH_BUILDS)) \
-                 unit-dfi \
-                 unit-map_arb \
-                 unit-sched-$(firstword $(SCHED_BUILDS)) \
-                 unit-timing-$(lastword $(TIMING_UNIT_BUILDS))
+# Every build of every unit bench, so these runs are the unit tests as well
+COV_UNIT_RUNS = $(addprefix unit-axi_port-dq,$(AXI_PORT_BUILDS)) \
+                $(addprefix unit-csr-,$(CSR_BUILDS)) \
+                $(addprefix unit-datapath-,$(DATAPATH_BUILDS)) \
+                unit-dfi \
+                unit-map_arb \
+                $(addprefix unit-models-,$(MODELS_BUILDS)) \
+                $(addprefix unit-sched-,$(SCHED_BUILDS)) \
+                $(addprefix unit-timing-,$(TIMING_UNIT_BUILDS))
 
 .PHONY: coverage cov-builds cov-units cov-top cov-report
 
@@ -29,16 +27,16 @@ COV_UNIT_RUNS  = unit-axi_port-dq$(firstword $(AXI_PORT_BUILDS)) \
 # Entry point
 # -----------------------------------------------------------------------------
 
-# Builds and unit benches go one at a time, whatever -j the caller gave,
-# because each Verilator build already uses two jobs. Only the top-level runs
-# go in parallel.
+# The top-level runs here keep the pass rules of make test: assertions on,
+# random initial state, the same seeds and the known failures. The report
+# runs even when a test failed, and either failure fails the target.
 coverage:
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/runs $(COV_DIR)/logs
 	@mkdir -p $(COV_DIR)/data $(COV_DIR)/runs $(COV_DIR)/logs
-	@$(MAKE) --no-print-directory -j 1 cov-builds
-	@$(MAKE) --no-print-directory -j 1 cov-units
-	@$(MAKE) --no-print-directory -j $(COV_JOBS) cov-top
-	@$(MAKE) --no-print-directory cov-report
+	@$(MAKE) --no-print-directory -j $(COV_JOBS) cov-builds cov-units; \
+	 $(MAKE) --no-print-directory cov-top; top=$$?; \
+	 $(MAKE) --no-print-directory cov-report; report=$$?; \
+	 test $$top -eq 0 && test $$report -eq 0
 
 # -----------------------------------------------------------------------------
 # Top-level testbench with coverage, one binary per build
@@ -62,28 +60,16 @@ cov-build-%:
 # Top-level runs
 # -----------------------------------------------------------------------------
 
-cov-top: $(addprefix $(COV_DIR)/runs/,$(addsuffix .top,$(COV_TOP_RUNS)))
-
-# Only a passing run keeps its data file
-$(COV_DIR)/runs/%.top:
-	@set -- $(subst __, ,$*); \
-	 log=$(COV_DIR)/logs/$*.log; data=$(COV_DIR)/data/top__$*.dat; \
-	 if [ -x $(COV_DIR)/tb_$$1/Vtb_top ] && \
-	    timeout $(COV_TIMEOUT) $(COV_DIR)/tb_$$1/Vtb_top +test=$$2 +seed=$$3 +build=$$1 \
-	      +verilator+seed+$$3 +verilator+rand+reset+2 +verilator+error+limit+100 \
-	      +verilator+coverage+file+$$data > $$log 2>&1 && \
-	    grep -q "^RESULT PASS" $$log && [ -f $$data ]; then \
-	   echo "PASS  top $$1 $$2 $$3" | tee $@; \
-	 else \
-	   rm -f $$data; echo "FAIL  top $$1 $$2 $$3 log $$log" | tee $@; \
-	 fi
+cov-top:
+	@BUILD_DIR=$(COV_DIR) TB_PREBUILT=1 TB_TIMEOUT=$(COV_TIMEOUT) TOP_JOBS=$(COV_JOBS) \
+	  COV_DATA=$(COV_DIR)/data RUN_DIR=$(COV_DIR)/runs \
+	  bash dv/tests/run_top.sh $(TB_KNOWN_LIST) $(TOP_LISTS)
 
 # -----------------------------------------------------------------------------
 # Unit benches
 # -----------------------------------------------------------------------------
 
-cov-units:
-	@for run in $(COV_UNIT_RUNS); do $(MAKE) --no-print-directory cov-unit-$$run; done
+cov-units: $(addprefix cov-unit-,$(COV_UNIT_RUNS))
 
 # Each bench runs through its own make target in a folder of its own, where
 # links to the top of the tree stand in for it. The bench writes coverage.dat
@@ -96,7 +82,7 @@ cov-unit-%:
 	 rm -f $$dir/coverage.dat; \
 	 if $(MAKE) --no-print-directory -C $$dir -f $(PDC_ROOT)/Makefile PDC_ROOT=$(PDC_ROOT) \
 	      BUILD_DIR=$$dir VERILATOR='$(VERILATOR) $(COV_VFLAGS)' $* > $$dir/make.log 2>&1 && \
-	    [ -f $$dir/coverage.dat ]; then \
+	    [ -s $$dir/coverage.dat ]; then \
 	   mv $$dir/coverage.dat $(COV_DIR)/data/unit__$*.dat; echo "PASS  unit $*" | tee $(COV_DIR)/runs/$*.unit; \
 	 else \
 	   echo "FAIL  unit $* log $$dir/make.log" | tee $(COV_DIR)/runs/$*.unit; \

@@ -9,11 +9,593 @@ package pdc_tb_cov_tests_pkg;
   import pdc_tb_sys_tests_pkg::*;
 
   // ===========================================================================
+  // Device contents at a quiesce, sampled by tb_top
+  // ===========================================================================
+
+  // tb_top compares these bytes with the device model in the clock in which
+  // the first quiesce_command after arming reaches the DFI
+  bit quiesce_armed;
+  dfi_cmd_e quiesce_command;
+  int unsigned quiesce_mark;
+  byte unsigned quiesce_expected[longint unsigned];
+  bit quiesce_sampled;
+  longint unsigned quiesce_cycle;
+  int unsigned quiesce_mismatches;
+  string quiesce_first_miss;
+
+  // ===========================================================================
+  // Quiesce with queued requests and a forced refresh in the drain
+  // ===========================================================================
+
+  // Full queues of row misses take longer to drain than one tREFI, so a
+  // refresh falls due and is forced while self-refresh entry or a
+  // mode-register write waits for the drain
+  class test_quiesce extends pdc_tb_sys_test;
+    localparam int unsigned RefreshInterval = 1000;
+    localparam int unsigned Rounds = 2;
+    localparam int unsigned WriteRows = 240;
+
+    string              mode;
+    int unsigned        write_count;
+    pdc_tb_txn          writes      [$];
+    bit          [31:0] ctrl;
+
+    function new(pdc_tb_env env, string mode);
+      super.new(env);
+      this.mode = mode;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Traffic
+    // -------------------------------------------------------------------------
+
+    // Writes go to bank group 0 bank 1, each to a line of its own and to
+    // another row than the last. Reads miss rows in the last bank group.
+    virtual function pdc_tb_txn next_txn(int unsigned port);
+      longint unsigned addr;
+      int unsigned     row;
+      int unsigned     column;
+      pdc_tb_txn       txn;
+
+      if (port == port_of(1) && build.ports > 1) begin
+        row    = $urandom_range(16, 255);
+        column = $urandom_range(0, 127);
+        addr   = compose(0, bank_groups() - 1, 2, row, column);
+        return line_txn(0, port, addr, $urandom_range(0, 3));
+      end
+      row    = 16 + write_count % WriteRows;
+      column = (write_count / WriteRows) % 128;
+      addr   = compose(0, 0, 1, row, column);
+      txn    = line_txn(1, port, addr, $urandom_range(0, 3));
+      write_count++;
+      writes.push_back(txn);
+      return txn;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Checks
+    // -------------------------------------------------------------------------
+
+    // Every write answered so far must be in the DRAM at the quiesce command
+    function void arm_device_check(dfi_cmd_e command);
+      quiesce_expected.delete();
+      foreach (writes[i]) begin
+        pdc_tb_txn txn = writes[i];
+        if (!txn.response_done) continue;
+        for (int unsigned beat = 0; beat < txn.beats(); beat++) begin
+          longint unsigned beat_addr = txn.beat_addr(beat);
+          for (int unsigned lane = 0; lane < build.bus_bytes; lane++)
+          quiesce_expected[lane_address(beat_addr, lane)] = txn.data[beat][lane*8+:8];
+        end
+      end
+      quiesce_command    = command;
+      quiesce_mark       = dfi_counts[command];
+      quiesce_sampled    = 0;
+      quiesce_mismatches = 0;
+      quiesce_first_miss = "";
+      quiesce_armed      = 1;
+    endfunction
+
+    function int unsigned answered_writes();
+      int unsigned count = 0;
+      foreach (writes[i]) count += writes[i].response_done;
+      return count;
+    endfunction
+
+    task read_status(output int unsigned reads, output int unsigned writes_queued,
+                     output bit [31:0] status);
+      env.reg_read("STATUS", status);
+      reads         = status[15:8];
+      writes_queued = status[23:16];
+    endtask
+
+    // Fills the queues, then returns with the write queue at least half full
+    task fill_queues();
+      int unsigned            reads;
+      int unsigned            queued;
+      bit              [31:0] status;
+      longint unsigned        started = cycle;
+
+      start_traffic((1 << build.ports) - 1, 12);
+      forever begin
+        read_status(reads, queued, status);
+        if (queued >= build.queue_depth / 2 && (reads > 0 || build.ports == 1)) break;
+        if (cycle - started > 20000) begin
+          tb_error($sformatf(
+                   "queues not filled in 20000 clocks: %0d reads, %0d writes", reads, queued));
+          break;
+        end
+      end
+      traffic_on = 0;
+    endtask
+
+    // Pin checks of one drain, from log index first to the quiesce command
+    function void check_drain(int unsigned round, int unsigned first, int unsigned reads_queued,
+                              int unsigned writes_queued, dfi_cmd_e command);
+      int unsigned     reads = 0;
+      int unsigned     writes_seen = 0;
+      int unsigned     refreshes = 0;
+      int unsigned     in_drain = 0;
+      int              last_refresh = -1;
+      longint unsigned quiesce_at = 0;
+
+      for (int i = first; i < dfi_log.size(); i++) begin
+        dfi_record_t record = dfi_log[i];
+        if (record.cmd == command) begin
+          quiesce_at = record.cycle;
+          break;
+        end
+        case (record.cmd)
+          DfiRd, DfiWr: begin
+            if (record.cmd == DfiRd) reads++;
+            else writes_seen++;
+            if (last_refresh >= 0) begin
+              in_drain++;
+              last_refresh = -1;
+            end
+          end
+          DfiRef: begin
+            refreshes++;
+            last_refresh = i;
+          end
+          default: ;
+        endcase
+      end
+
+      $display(
+          "quiesce_%s: round %0d, %0d READ and %0d WRITE queued, %0d READ, %0d WRITE and %0d REF before %s at %0d, %0d REF inside the drain, %0d written bytes compared",
+          mode, round, reads_queued, writes_queued, reads, writes_seen, refreshes, command.name(),
+          quiesce_at, in_drain, quiesce_expected.size());
+      if (quiesce_at == 0) begin
+        tb_error($sformatf("no %s on the DFI after the request", command.name()));
+        return;
+      end
+      if (reads < reads_queued || writes_seen < writes_queued)
+        tb_error($sformatf(
+                 "%s at %0d after %0d READ and %0d WRITE, but %0d and %0d were queued",
+                 command.name(),
+                 quiesce_at,
+                 reads,
+                 writes_seen,
+                 reads_queued,
+                 writes_queued
+                 ));
+      if (in_drain == 0)
+        tb_error($sformatf("no REF between column commands of the drain before %s", command.name()
+                 ));
+      if (!quiesce_sampled) tb_error("device contents not sampled at the quiesce command");
+      else if (quiesce_mismatches != 0)
+        tb_error($sformatf(
+                 "%0d answered write bytes not in the DRAM at %s, first %s",
+                 quiesce_mismatches,
+                 command.name(),
+                 quiesce_first_miss
+                 ));
+    endfunction
+
+    // No rank owed more than REF_POSTPONE refreshes up to clock last
+    function void check_debt(longint unsigned last, bit nothing_owed);
+      longint      debt;
+      longint      ahead;
+      int unsigned refreshes;
+
+      for (int r = 0; r < build.ranks; r++) begin
+        refresh_extremes(r, last, debt, ahead, refreshes);
+        if (debt > 1) tb_error($sformatf("rank %0d owed %0d refreshes, limit 1", r, debt));
+        if (nothing_owed && refreshes_owed(last, init_late) > longint'(refreshes))
+          tb_error($sformatf(
+                   "rank %0d entered self-refresh at %0d with %0d refreshes owed",
+                   r,
+                   last,
+                   refreshes_owed(
+                       last, init_late
+                   ) - longint'(refreshes)
+                   ));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // One self-refresh entry and exit
+    // -------------------------------------------------------------------------
+
+    task self_refresh_round(int unsigned round);
+      int unsigned            reads;
+      int unsigned            queued;
+      bit              [31:0] status;
+      int unsigned            first = dfi_log.size();
+      longint unsigned        started;
+      longint unsigned        sre_cycle = 0;
+      longint unsigned        srx_cycle = 0;
+      longint unsigned        exit_seen;
+      dfi_record_t            kept                   [$];
+
+      arm_device_check(DfiSre);
+      env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
+      read_status(reads, queued, status);
+
+      // The queues are empty once SR_ACTIVE is set
+      started = cycle;
+      forever begin
+        env.reg_read("STATUS", status);
+        if (status & pdc_sw_status_sr_active()) break;
+        if (cycle - started > 20000) begin
+          quiesce_armed = 0;
+          tb_error($sformatf("STATUS.SR_ACTIVE not set 20000 clocks after SR_REQ"));
+          return;
+        end
+      end
+      if (status[15:8] != 0 || status[23:16] != 0)
+        tb_error($sformatf(
+                 "SR_ACTIVE with %0d reads and %0d writes queued", status[15:8], status[23:16]));
+
+      check_drain(round, first, reads, queued, DfiSre);
+      foreach (dfi_log[i]) if (i >= first && dfi_log[i].cmd == DfiSre) sre_cycle = dfi_log[i].cycle;
+      check_debt(sre_cycle, 1);
+
+      wait_clocks(200);
+      env.reg_write("CTRL", ctrl);
+      started = cycle;
+      forever begin
+        env.reg_read("STATUS", status);
+        if (!(status & pdc_sw_status_sr_active())) break;
+        if (cycle - started > 20000) begin
+          tb_error("STATUS.SR_ACTIVE still set 20000 clocks after SR_REQ was cleared");
+          return;
+        end
+      end
+      exit_seen = cycle;
+
+      for (int i = first; i < dfi_log.size(); i++) begin
+        if (dfi_log[i].cmd == DfiSrx && srx_cycle == 0) srx_cycle = dfi_log[i].cycle;
+      end
+      for (int i = first; i < dfi_log.size(); i++) begin
+        if (dfi_log[i].cycle > sre_cycle && (srx_cycle == 0 || dfi_log[i].cycle < srx_cycle))
+          tb_error($sformatf(
+                   "DFI %s at %0d in self-refresh", dfi_log[i].cmd.name(), dfi_log[i].cycle));
+      end
+      if (srx_cycle <= sre_cycle) tb_error("no SRX on the DFI after SR_REQ was cleared");
+
+      // The refresh count restarts at exit
+      foreach (dfi_log[i]) if (dfi_log[i].cycle >= srx_cycle) kept.push_back(dfi_log[i]);
+      dfi_log    = kept;
+      init_early = srx_cycle;
+      init_late  = exit_seen;
+    endtask
+
+    // -------------------------------------------------------------------------
+    // One mode-register write
+    // -------------------------------------------------------------------------
+
+    task mode_register_round(int unsigned round);
+      int unsigned            index = 6;
+      int unsigned            image;
+      int unsigned            reads;
+      int unsigned            queued;
+      int unsigned            written = 0;
+      bit              [31:0] status;
+      bit              [31:0] command;
+      int unsigned            first = dfi_log.size();
+      longint unsigned        started;
+      longint unsigned        mrs_cycle = 0;
+
+      image = pdc_sw_reg_reset(pdc_sw_reg_find("MR6"), 0);
+      env.reg_write("MR6", image);
+      arm_device_check(DfiMrs);
+      env.reg_write("MRS_CMD", pdc_sw_mrs_go() | index);
+      read_status(reads, queued, status);
+
+      started = cycle;
+      forever begin
+        env.reg_read("MRS_CMD", command);
+        if (!(command & pdc_sw_mrs_go())) break;
+        if (cycle - started > 20000) begin
+          quiesce_armed = 0;
+          tb_error("MRS_CMD.GO still set 20000 clocks after the write");
+          return;
+        end
+      end
+
+      check_drain(round, first, reads, queued, DfiMrs);
+      for (int i = first; i < dfi_log.size(); i++) begin
+        if (dfi_log[i].cmd != DfiMrs) continue;
+        if (mrs_cycle == 0) mrs_cycle = dfi_log[i].cycle;
+        written++;
+        if (dfi_log[i].address[13:0] != image[13:0] ||
+            {dfi_log[i].bank_group[0], dfi_log[i].bank[1:0]} != index)
+          tb_error($sformatf(
+                   "MRS at %0d writes 0x%04h to MR%0d, expected 0x%04h to MR%0d",
+                   dfi_log[i].cycle,
+                   dfi_log[i].address[13:0],
+                   {
+                     dfi_log[i].bank_group[0], dfi_log[i].bank[1:0]
+                   },
+                   image,
+                   index
+                   ));
+      end
+      if (written != build.ranks)
+        tb_error($sformatf("%0d MRS on the DFI, expected %0d", written, build.ranks));
+      check_debt(mrs_cycle, 0);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Test
+    // -------------------------------------------------------------------------
+
+    virtual task run();
+      int unsigned reads_back = 0;
+
+      env.overrides["T_REFI"]       = RefreshInterval;
+      env.overrides["REF_POSTPONE"] = 1;
+      env.overrides["REF_PULLIN"]   = 0;
+      start_up(1, 0);
+      ctrl = pdc_sw_ctrl_start(1, 0);
+
+      // Writes wait in a full queue behind the reads
+      env.reg_write("WQ_HIGH", build.queue_depth);
+      env.reg_write("WQ_LOW", build.queue_depth - 1);
+      env.reg_write("WR_AGE_LIMIT", 4095);
+      set_backpressure(0, 0);
+
+      for (int round = 0; round < Rounds; round++) begin
+        int unsigned answered;
+
+        fill_queues();
+        answered = answered_writes();
+        if (mode == "sr") self_refresh_round(round);
+        else mode_register_round(round);
+        env.drain();
+        if (answered == 0) tb_error("no write answered before the request");
+      end
+
+      // The answered lines read back through AXI
+      foreach (writes[i]) begin
+        env.axi[port_of(i)].send(line_txn(0, port_of(i), writes[i].addr, 1));
+        reads_back++;
+        if (env.pending() > 16) env.drain();
+      end
+      env.drain();
+      $display("quiesce_%s: %0d writes, %0d lines read back", mode, writes.size(), reads_back);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Write mode entered by the watermark, by expiry and by urgency
+  // ===========================================================================
+
+  // Reads that miss rows keep the read queue occupied, so write mode can start
+  // only for the cause that each step sets up
+  class test_write_mode extends pdc_tb_sys_test;
+    localparam int unsigned HighMark = 6;
+    localparam int unsigned ExpiryLimit = 200;
+    localparam int unsigned EntryClocks = 150;
+
+    int unsigned read_port;
+    int unsigned write_port;
+    int unsigned line_count;
+
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    virtual function pdc_tb_txn next_txn(int unsigned port);
+      longint unsigned addr;
+      addr = compose(0, bank_groups() - 1, 2, $urandom_range(16, 255), $urandom_range(0, 127));
+      return line_txn(0, port, addr, $urandom_range(0, 3));
+    endfunction
+
+    // Each write to a line and row of its own in bank group 0 bank 1
+    function pdc_tb_txn new_write();
+      longint unsigned addr = compose(0, 0, 1, 16 + line_count, line_count % 128);
+      line_count++;
+      return line_txn(1, write_port, addr, 1);
+    endfunction
+
+    task expect_reads_waiting(string step);
+      bit [31:0] status;
+      env.reg_read("STATUS", status);
+      if (status[15:8] == 0)
+        tb_error($sformatf("%s: read queue empty, so no read was waiting", step));
+    endtask
+
+    task wait_writes_drained();
+      bit              [31:0] status;
+      longint unsigned        started = cycle;
+      forever begin
+        env.reg_read("STATUS", status);
+        if (status[23:16] == 0) return;
+        if (cycle - started > 10000) begin
+          tb_error("write queue not empty 10000 clocks after the age limit was lowered");
+          return;
+        end
+      end
+    endtask
+
+    // Clock of the first WRITE after log index first, or 0
+    function longint unsigned first_write(int unsigned first);
+      for (int i = first; i < dfi_log.size(); i++)
+      if (dfi_log[i].cmd == DfiWr) return dfi_log[i].cycle;
+      return 0;
+    endfunction
+
+    task wait_write(int unsigned first, longint unsigned limit, output longint unsigned seen);
+      longint unsigned started = cycle;
+      seen = 0;
+      while (seen == 0 && cycle - started < limit) begin
+        @(negedge env.sys.clk);
+        seen = first_write(first);
+      end
+    endtask
+
+    // Writes below the watermark wait, the one that reaches it starts a drain
+    task watermark_step();
+      pdc_tb_txn       txn;
+      int unsigned     first = dfi_log.size();
+      longint unsigned seen;
+      int unsigned     writes_in_row = 0;
+
+      env.reg_write("WQ_LOW", 1);
+      env.reg_write("WQ_HIGH", HighMark);
+      for (int i = 0; i < HighMark - 1; i++) env.issue_wait(new_write());
+      wait_clocks(200);
+      expect_reads_waiting("watermark");
+      if (first_write(first) != 0)
+        tb_error($sformatf(
+                 "WRITE at %0d with %0d writes queued, below WQ_HIGH %0d",
+                 first_write(
+                     first
+                 ),
+                 HighMark - 1,
+                 HighMark
+                 ));
+
+      first = dfi_log.size();
+      txn   = new_write();
+      env.issue_wait(txn);
+      wait_write(first, EntryClocks, seen);
+      if (seen == 0)
+        tb_error($sformatf("no WRITE %0d clocks after WQ_HIGH was reached", EntryClocks));
+
+      // The drain runs to WQ_LOW without a READ between
+      wait_clocks(HighMark * 40);
+      for (int i = first; i < dfi_log.size(); i++) begin
+        if (dfi_log[i].cmd == DfiWr) writes_in_row++;
+        else if (dfi_log[i].cmd == DfiRd && writes_in_row > 0) break;
+      end
+      $display(
+          "write_mode: watermark %0d, first WRITE %0d clocks after the last B, %0d WRITEs in a row",
+          HighMark, seen - txn.response_cycle, writes_in_row);
+      if (writes_in_row < HighMark - 1)
+        tb_error(
+            $sformatf(
+            "%0d WRITEs before a READ, the drain to WQ_LOW 1 needs %0d", writes_in_row, HighMark - 1
+            ));
+    endtask
+
+    // A lone write waits for its age limit
+    task expiry_step();
+      pdc_tb_txn       txn;
+      int unsigned     first;
+      longint unsigned seen;
+
+      env.reg_write("WQ_HIGH", build.queue_depth);
+      env.reg_write("WR_AGE_LIMIT", ExpiryLimit);
+      wait_writes_drained();
+
+      first = dfi_log.size();
+      txn   = new_write();
+      env.issue_wait(txn);
+      wait_write(first, ExpiryLimit + EntryClocks, seen);
+      expect_reads_waiting("expiry");
+      $display("write_mode: age limit %0d, WRITE %0d clocks after the B", ExpiryLimit,
+               seen - txn.response_cycle);
+      if (seen == 0)
+        tb_error($sformatf(
+                 "no WRITE %0d clocks after the B of a write with age limit %0d",
+                 ExpiryLimit + EntryClocks,
+                 ExpiryLimit
+                 ));
+      else if (seen < txn.response_cycle + ExpiryLimit - 4)
+        tb_error($sformatf(
+                 "WRITE %0d clocks after the B, before the age limit of %0d",
+                 seen - txn.response_cycle,
+                 ExpiryLimit
+                 ));
+    endtask
+
+    // A read of the line of a queued write makes that write urgent
+    task urgency_step();
+      pdc_tb_txn       txn;
+      pdc_tb_txn       read;
+      int unsigned     first;
+      longint unsigned seen;
+
+      env.reg_write("WR_AGE_LIMIT", 4095);
+      wait_writes_drained();
+
+      first = dfi_log.size();
+      txn   = new_write();
+      env.issue_wait(txn);
+      wait_clocks(200);
+      expect_reads_waiting("urgency");
+      if (first_write(first) != 0)
+        tb_error($sformatf("WRITE at %0d of a lone write that is not urgent", first_write(first)));
+
+      read = line_txn(0, port_of(2), txn.addr, 2);
+      env.axi[read.port].send(read);
+      while (!read.addr_accepted) @(negedge env.sys.clk);
+      wait_write(first, EntryClocks, seen);
+      $display("write_mode: urgent WRITE %0d clocks after the AR of its line",
+               seen - read.addr_cycle);
+      if (seen == 0)
+        tb_error($sformatf("no WRITE %0d clocks after a read of the queued line", EntryClocks));
+      while (!read.response_done) @(negedge env.sys.clk);
+    endtask
+
+    virtual task run();
+      longint unsigned        started;
+      bit              [31:0] status;
+
+      start_up(1, 0);
+      read_port  = port_of(1);
+      write_port = port_of(0);
+      env.reg_write("RD_AGE_LIMIT", 4095);
+      env.reg_write("WR_AGE_LIMIT", 4095);
+      set_backpressure(0, 0);
+      env.axi[read_port].max_reads = 16;
+      start_traffic(1 << read_port, 16);
+
+      started = cycle;
+      do begin
+        env.reg_read("STATUS", status);
+        if (cycle - started > 2000) tb_error("no read queued 2000 clocks after the stream started");
+      end while (status[15:8] < 4 && cycle - started <= 2000);
+
+      watermark_step();
+      expiry_step();
+      urgency_step();
+      stop_traffic();
+    endtask
+  endclass
+
+  // ===========================================================================
   // Factory
   // ===========================================================================
 
   function automatic pdc_tb_test create_cov_test(string name, pdc_tb_env env);
     case (name)
+      "quiesce_sr": begin
+        test_quiesce test = new(env, "sr");
+        return test;
+      end
+      "quiesce_mrs": begin
+        test_quiesce test = new(env, "mrs");
+        return test;
+      end
+      "write_mode": begin
+        test_write_mode test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

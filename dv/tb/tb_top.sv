@@ -15,6 +15,7 @@ module tb_top
     parameter int unsigned MERGE_SLOTS  = 4
 );
   import pdc_tb_pkg::*;
+  import pdc_tb_cov_tests_pkg::*;
 
   localparam int unsigned DataWidth = 4 * DQ_WIDTH;
   localparam int unsigned StrbWidth = DataWidth / 8;
@@ -378,6 +379,40 @@ module tb_top
   IrqKnown :
   assert property (@(posedge clk) disable iff (!sys_if.rst_n) !$isunknown(irq))
   else tb_error("irq_o unknown");
+
+  // ===========================================================================
+  // Device contents at a quiesce command
+  // ===========================================================================
+
+  // A byte that differs from its answered write is counted, the first named
+  always @(negedge clk) begin
+    if (quiesce_armed && dfi_counts[quiesce_command] != quiesce_mark) begin
+      quiesce_armed   = 0;
+      quiesce_sampled = 1;
+      quiesce_cycle   = cycle;
+      foreach (quiesce_expected[addr]) begin
+        dram_location_t location;
+        byte unsigned   seen;
+
+        location = map_address(addr);
+        seen = u_phy.backdoor_read(
+          location.rank,
+          location.bank_group,
+          location.bank,
+          location.row,
+          location.column,
+          location.lane
+        );
+        if (seen != quiesce_expected[addr]) begin
+          if (quiesce_mismatches == 0)
+            quiesce_first_miss = $sformatf(
+                "0x%09h holds 0x%02h, written 0x%02h", addr, seen, quiesce_expected[addr]
+            );
+          quiesce_mismatches++;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Test control

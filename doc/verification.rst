@@ -167,9 +167,10 @@ handshake and no unknown control or write data.
 Each line of a test list gives the build, the test and the seed.
 ``dv/tests/top_tests.txt`` holds the functional tests and
 ``dv/tests/sys_tests.txt`` the performance targets, the corner cases of the
-requirements, the maintenance tests and the design review cases. Tests named
-in ``dv/tests/known_failing.txt`` are reported as known failures. The number
-of runs per build is given below.
+requirements, the maintenance tests and the design review cases.
+``dv/tests/cov_tests.txt`` holds the quiesce and write-mode cases that close
+cover points. Tests named in ``dv/tests/known_failing.txt`` are reported as
+known failures. The number of runs per build is given below.
 
 .. list-table::
    :header-rows: 1
@@ -177,18 +178,23 @@ of runs per build is given below.
    * - Build
      - ``top_tests.txt``
      - ``sys_tests.txt``
+     - ``cov_tests.txt``
    * - ``default``
      - 16
      - 23
+     - 3
    * - ``dq32_x8_r2``
      - 7
      - 11
+     - 1
    * - ``dq16_r2_p1``
      - 6
      - 5
+     - 1
    * - ``dq16_x8_d24``
      - 4
      - 4
+     - 0
 
 The tests are listed below.
 
@@ -252,6 +258,18 @@ The tests are listed below.
      - mode-register writes while traffic runs
    * - ``r1``, ``r2``, ``r10``, ``r11``
      - the design review cases R1, R2, R10 and R11
+   * - ``quiesce_sr``, ``quiesce_mrs``
+     - queues filled with row misses, then self-refresh or a mode-register
+       write requested. Every queued READ and WRITE reaches the DFI and every
+       answered write is in the device model before SRE or the MRS, a
+       forced refresh falls inside the drain, no rank owes a refresh at SRE,
+       the queues are empty while ``SR_ACTIVE`` is set, and every line reads
+       back after exit
+   * - ``write_mode``
+     - write mode started by ``WQ_HIGH``, by ``WR_AGE_LIMIT`` and by a read
+       of a queued line, each alone while reads wait. ``STATUS.WRITE_MODE``
+       and the DFI show no write mode before the cause, write mode soon
+       after it, and a drain to ``WQ_LOW`` without a READ between
 
 3. Unit benches
 ===============
@@ -365,18 +383,18 @@ surviving mutant is listed with its reason in ``dv/mutants/waivers.tsv``.
 7.1 Method
 ----------
 
-``make coverage`` builds the top-level testbench of every build in the test
-lists with ``--coverage-line --coverage-user`` in ``build/cov`` and runs every
-line of both test lists there, two runs at a time. It then runs one build of
-each unit bench of section 3 through the bench's own make target with the
-same flags. That is the first build of each bench, and the x8 two-rank build
-of the timing bench. The models bench is left out, because it holds no RTL,
-and the other builds of the benches are left out, because they reached no
-RTL line that these runs missed. The data files
-of passing runs only are merged with ``verilator_coverage``, because a failed
-run was not checked. ``dv/coverage/cov_report.py`` then reads the merged file
-and prints the figures of the RTL under ``rtl/``, the points that were never
-reached and the cover point checks.
+``make coverage`` is the test run of CI on instrumented builds. It builds the
+top-level testbench of every build named in the test lists with
+``--coverage-line --coverage-user`` in ``build/cov``, and builds and runs
+every build of every unit bench of section 3 through the bench's own make
+target with the same flags, ``COV_JOBS`` targets at a time. It then runs every
+line of the four test lists through ``dv/tests/run_top.sh``, ``COV_JOBS`` runs
+at a time. These runs keep the rules of ``make test``: assertions on, random
+initial state, the same seeds and plusargs, the same pass condition and the
+same known failures. Only a passing run keeps its data file, because a failed
+run was not checked. The data files are merged with ``verilator_coverage``,
+and ``dv/coverage/cov_report.py`` prints the figures of the RTL under
+``rtl/``, the points that were never reached and the cover point checks.
 
 A line counts as covered when any coverage point that spans it was reached.
 A branch is one arm of an ``if`` or a ``case``, or one side of a conditional
@@ -385,11 +403,19 @@ taken. Instances of one module are added together. Line coverage runs higher
 than branch coverage, because the block of an ``always_comb`` is reached in
 every clock.
 
-The target ``coverage`` fails when a build does not build, when the line or
-branch total is below 90 percent, when an RTL cover property was never hit,
-when a scenario cover point of section 8.2 was not hit in its own run, or
-when an exclusion no longer matches its RTL line. It ends with the line
-``coverage: N passed, M failed`` over those checks.
+The target fails on any of the conditions below, and it ends with the line
+``coverage: N passed, M failed``.
+
+* A testbench or unit bench build fails.
+* A run fails that ``dv/tests/known_failing.txt`` does not list. A listed run
+  is reported and left out of the merge.
+* A passing run left no data file, or a data file holds a line that the
+  report cannot parse.
+* The line or branch total is below 90 percent. The figure is compared
+  before it is rounded for printing.
+* An RTL cover property was never hit, or a scenario cover point of section
+  8.2 was not hit in its own run.
+* An exclusion no longer holds its token on its first line.
 
 7.2 Exclusions
 --------------
@@ -430,103 +456,11 @@ in ``return`` are not measured, and statistics saturation is not tested.
 7.3 Results
 -----------
 
-The figures of every unit and the totals are listed below. Those with the
-exclusions of section 7.2 were printed by ``make coverage`` on the tree as it
-stood when this document was written. Those without exclusions were read from
-the same merged data by ``cov_report.py`` with an empty exclusion list.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-     - Lines, no exclusions
-     - Branches, no exclusions
-   * - ``pdc_axi_port``
-     - 614 / 614, 100.0 %
-     - 166 / 166, 100.0 %
-     - 617 / 617, 100.0 %
-     - 168 / 170, 98.8 %
-   * - ``pdc_map_arb``
-     - 148 / 148, 100.0 %
-     - 36 / 36, 100.0 %
-     - 148 / 148, 100.0 %
-     - 36 / 36, 100.0 %
-   * - ``pdc_sched``
-     - 588 / 588, 100.0 %
-     - 152 / 152, 100.0 %
-     - 588 / 600, 98.0 %
-     - 152 / 162, 93.8 %
-   * - ``pdc_timing``
-     - 249 / 249, 100.0 %
-     - 76 / 76, 100.0 %
-     - 249 / 249, 100.0 %
-     - 76 / 76, 100.0 %
-   * - ``pdc_maint``
-     - 290 / 301, 96.3 %
-     - 97 / 100, 97.0 %
-     - 294 / 314, 93.6 %
-     - 98 / 109, 89.9 %
-   * - ``pdc_datapath``
-     - 108 / 108, 100.0 %
-     - 40 / 40, 100.0 %
-     - 108 / 108, 100.0 %
-     - 40 / 40, 100.0 %
-   * - ``pdc_dfi``
-     - 206 / 210, 98.1 %
-     - 47 / 48, 97.9 %
-     - 208 / 214, 97.2 %
-     - 49 / 53, 92.5 %
-   * - ``pdc_csr``
-     - 257 / 257, 100.0 %
-     - 145 / 145, 100.0 %
-     - 257 / 257, 100.0 %
-     - 145 / 145, 100.0 %
-   * - ``rtl/lib``
-     - 22 / 22, 100.0 %
-     - 14 / 14, 100.0 %
-     - 22 / 22, 100.0 %
-     - 14 / 14, 100.0 %
-   * - Total
-     - 2482 / 2497, 99.4 %
-     - 773 / 777, 99.5 %
-     - 2491 / 2529, 98.5 %
-     - 778 / 805, 96.6 %
-
-Both totals meet the 90 percent target. ``pdc_top`` and the packages hold no
-coverage point. Of the 50 RTL cover properties, 49 were hit, and 12 of the 19
-scenario cover points were hit in their runs. With the builds and the check
-that every run was merged, the target printed ``coverage: 64 passed, 8
-failed``.
-
-The uncovered points left after the exclusions are listed below. Each needs a
-test rather than an exclusion.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines not reached
-     - Test that would reach them
-   * - ``pdc_maint``
-     - a forced refresh while the queues drain for self-refresh or a
-       mode-register write, a refresh that completes while admission is
-       stopped, and ``SR_REQ`` cleared while owed refreshes are paid before
-       SRE
-     - refresh falling due inside a quiesce, and self-refresh abandoned
-       between PREA and SRE
-   * - ``pdc_maint``
-     - refresh debt cleared at a self-refresh entry with refreshes owed
-     - a tREFI tick in the clock of SRE
-   * - ``pdc_maint``
-     - the refresh timer step with ``T_REFI`` of at most two memory clocks
-     - none planned, because such a tREFI is not a usable setting
-   * - ``pdc_dfi``
-     - the write-fetch and enable delay clamps at the smallest and largest
-       DFI latencies
-     - init and traffic with ``DFI_WRLAT + DFI_WRDATA`` of 6 and with the
-       largest ``DFI_WRLAT`` and ``DFI_RDDATA_EN``
+The full target was not run on this revision, so this document gives no line
+or branch figure. The runs that were made are listed in section 9. On the
+instrumented default build, the report read the data of four runs without an
+error, and it flagged the two ``pdc_dfi`` exclusions whose tokens had moved
+in the RTL of this tree. Those ranges are refreshed when the RTL settles.
 
 8. Cover points
 ===============
@@ -535,16 +469,16 @@ test rather than an exclusion.
 ------------------------
 
 Every ``PDC_COVER`` property of the RTL is a cover point, and ``make
-coverage`` fails if one of them was never hit. Each is listed below with a
-run of the default build that hits it, unless another build or a unit bench
-is named.
+coverage`` fails if one of them was never hit. Each is listed below with the
+run of the default build that is meant to hit it, unless another build or a
+unit bench is named.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover property
      - Unit
-     - Hit by
+     - Run
    * - ``BypassStart``, ``BypassMidVisit``
      - ``pdc_axi_port``
      - ``single_rw``
@@ -604,7 +538,7 @@ is named.
      - ``ref_postpone``
    * - ``ForcedRefreshWhileDraining``
      - ``pdc_maint``
-     - never hit
+     - ``quiesce_sr``, ``quiesce_mrs``
    * - ``ZqcsAfterRefresh``
      - ``pdc_maint``
      - ``zqcs``
@@ -652,14 +586,13 @@ traffic reached the case their names describe.
 8.2 Scenario cover points
 -------------------------
 
-The scenarios below are the cover points of this plan. ``dv/coverage/cover_points.txt``
-maps each to a cover property and to the run that must hit it, and ``make
-coverage`` checks the count of that property in the data file of that run
-alone. A scenario whose property is not in the RTL fails its check.
-
-The scenario cover points are listed below with the result of the same
-run of ``make coverage``. The runs are of the default build, seed 1, unless
-another build or a unit bench is named.
+The scenarios below are the cover points of this plan.
+``dv/coverage/cover_points.txt`` maps each to a cover property and to the run
+that must hit it, and ``make coverage`` checks the count of that property in
+the data file of that run alone. A scenario whose property is not in the RTL
+fails its check. Each run is of the default build, seed 1, unless another
+build or a unit bench is named, and the last column gives the reason from
+the specification why that run reaches the scenario.
 
 .. list-table::
    :header-rows: 1
@@ -667,105 +600,135 @@ another build or a unit bench is named.
    * - Scenario
      - Cover property
      - Run
-     - Result
+     - Why the run reaches it
    * - Refresh forced at the postpone limit
      - ``RefreshForced``
      - ``ref_postpone``
-     - hit
+     - saturating traffic postpones every refresh to the limit
    * - Refresh pulled in while idle
      - ``PulledInRefresh``
      - ``ref_idle``
-     - hit
+     - no traffic with ``REF_PULLIN`` of 3
    * - Refresh falling due during a write drain
      - ``RefreshInWriteDrain``
      - ``refresh_drain``
-     - no such property
+     - a refresh is forced every tREFI while writes drain between low
+       watermarks, and the test fails unless a PREA met a WRITE drain
+   * - Forced refresh in the drain before SRE
+     - ``ForcedRefreshWhileDraining``
+     - ``quiesce_sr``
+     - the drain of full queues of row misses outlasts tREFI with
+       ``REF_POSTPONE`` of 1, and the test fails without a REF between
+       column commands of the drain
+   * - Forced refresh in the drain before an MRS
+     - ``ForcedRefreshWhileDraining``
+     - ``quiesce_mrs``
+     - as above, for a mode-register write
    * - ZQCS after a refresh
      - ``ZqcsAfterRefresh``
      - ``zqcs``
-     - hit
+     - ``ZQCS_INTERVAL`` of 3 over twelve tREFI
    * - Self-refresh entry
      - ``SelfRefreshEntered``
      - ``self_refresh``
-     - hit
+     - ``SR_REQ`` set and ``SR_ACTIVE`` awaited
    * - Self-refresh exit
      - ``SelfRefreshExit``
      - ``self_refresh``
-     - hit
+     - ``SR_REQ`` cleared and SRX awaited
    * - Mode-register write under traffic
      - ``RunTimeModeWrite``
      - ``mrs_traffic``
-     - hit
+     - four ``MRS_CMD`` writes under traffic
    * - Merge READ filling a merge slot
      - ``CoverMergeFill``
      - ``partial_race``
-     - hit
+     - partial writes with DM off need a merge READ each
    * - Merge slot taken by a higher-class write
      - ``MergeSlotTaken``
      - sched unit bench
-     - no such property
+     - its case "Rule 2 merge slot displacement"
    * - Write DBI encoding
      - ``CoverWriteDbi``
      - ``target2_rmw``
-     - hit
+     - write DBI on under random data
    * - Read DBI decoding
      - ``CoverReadDbi``
      - ``rd_dbi_switch``
-     - hit
+     - read DBI on under traffic
    * - Write mode entered at the high watermark
      - ``WriteModeByWatermark``
-     - ``target2``
-     - no such property
+     - ``write_mode``
+     - the write that reaches ``WQ_HIGH`` is the only cause, with reads
+       waiting, no write expired and none urgent
    * - Write mode entered for an urgent write
      - ``WriteModeByUrgency``
-     - ``partial_race``
-     - no such property
+     - ``write_mode``
+     - a read of the line of a lone queued write, with reads waiting
    * - Write mode entered for an age-expired write
      - ``WriteModeByExpiry``
-     - ``target2``
-     - no such property
+     - ``write_mode``
+     - a lone write below the watermark waits for ``WR_AGE_LIMIT``
    * - Column commands alternating bank groups at tCCD_S
      - ``BankGroupAlternation``
      - ``target3``
-     - no such property
+     - sequential lines in map mode 1 alternate bank groups
    * - Bank reserved for the real-time read
      - ``RtBankReserved``
      - ``target2``
-     - no such property
+     - a third of the real-time reads go to another row of a busy bank
    * - Best-effort read held by the real-time reserve
      - ``CoverReserveBlocks``
      - ``target2``
-     - hit
+     - three saturating ports fill the read queue to ``RT_RESERVE``
    * - Write held by the same-line lookup
      - ``CoverLookupHold``
      - ``partial_race``
-     - hit
+     - a second write to a line whose write is queued
    * - READ to the second rank
      - ``RankSwitchRead``
      - ``rand_all_ports`` of ``dq32_x8_r2``
-     - hit
+     - random addresses cover both ranks
 
-``ForcedRefreshWhileDraining`` of ``pdc_maint`` counts a forced refresh
-during the quiesce for self-refresh or a mode-register write, which is not
-the write drain of ``refresh_drain``, and no run hits it.
+The three write-mode points were first planned on ``target2`` and
+``partial_race``. In ``target2`` an urgent write can start every drain before
+the queue reaches ``WQ_HIGH``, and writes may drain before their age limit,
+so neither point is certain there. In ``partial_race`` the only reads wait on
+the queued writes, so write mode may start because no other read is
+waiting. The directed ``write_mode`` test removes the other causes.
 
 9. Runs
 =======
 
-The runs behind the figures of this document are listed below. Each was
-made on the tree as it stood when the document was written, and the figures
-will move as the RTL changes. ``make coverage`` took about 15 minutes on a
-shared machine, most of it in the four testbench builds.
+The runs behind this document are listed below. They were made on the tree
+as it stood when the document was written, on a shared machine, and the
+seven scenario properties that the RTL does not yet hold could not be
+checked.
 
 .. list-table::
    :header-rows: 1
 
-   * - Command
-     - Runs
+   * - Command or run
      - Result
-   * - ``make coverage``
-     - 4 coverage builds, 76 top-level runs, 7 unit bench runs
-     - every build and run passed, ``coverage: 64 passed, 8 failed``
+   * - ``make tb-build-default``
+     - built in 2 to 4 minutes with two jobs, 3 minutes of CPU
+   * - ``make cov-build-default``
+     - built in 3.8 minutes, 3.8 minutes of CPU
+   * - ``quiesce_sr``, ``quiesce_mrs``, ``write_mode`` on ``default``
+     - passed
+   * - the 39 ``default`` runs of ``top_tests.txt`` and ``sys_tests.txt`` on
+       the instrumented build, one at a time
+     - all passed, 270 seconds in total, the longest ``target3`` with 52
+       seconds
+   * - ``quiesce_sr``, ``quiesce_mrs``, ``self_refresh`` and ``mrs_traffic``
+       through ``run_top.sh`` with coverage data
+     - passed, ``ForcedRefreshWhileDraining`` hit 5 and 4 times in the
+       quiesce tests and not in the other two
+   * - the four runs above with mutant M28 applied to a copy
+     - ``quiesce_sr`` and ``quiesce_mrs`` failed, with SRE and MRS sent
+       while 22 to 30 writes were queued, so both kill M28.
+       ``self_refresh`` and ``mrs_traffic`` passed
 
-``make test``, ``make formal``, ``make model`` and ``make mutants`` were not
-run for this document, so it gives no figure of theirs.
+``make coverage``, ``make ci``, ``make test``, ``make formal`` and ``make
+mutants`` were not run in full for this document, so it gives no figure of
+theirs.

@@ -389,6 +389,8 @@ package pdc_tb_cov_tests_pkg;
     localparam int unsigned HighMark = 6;
     localparam int unsigned ExpiryLimit = 200;
     localparam int unsigned EntryClocks = 150;
+    localparam int unsigned QuietClocks = 200;
+    localparam bit [31:0] StatusWriteMode = 32'h8;
 
     int unsigned read_port;
     int unsigned write_port;
@@ -411,11 +413,22 @@ package pdc_tb_cov_tests_pkg;
       return line_txn(1, write_port, addr, 1);
     endfunction
 
-    task expect_reads_waiting(string step);
-      bit [31:0] status;
-      env.reg_read("STATUS", status);
-      if (status[15:8] == 0)
-        tb_error($sformatf("%s: read queue empty, so no read was waiting", step));
+    // Polls STATUS until WRITE_MODE is set or the clocks have passed. A poll
+    // that finds the read queue empty is reported, because write mode may
+    // then start with no read waiting.
+    task watch_mode(string step, longint unsigned clocks, output longint unsigned entered);
+      bit              [31:0] status;
+      longint unsigned        started = cycle;
+
+      entered = 0;
+      while (cycle - started < clocks) begin
+        env.reg_read("STATUS", status);
+        if (status[15:8] == 0) tb_error($sformatf("%s: read queue empty at %0d", step, cycle));
+        if (status & StatusWriteMode) begin
+          entered = cycle;
+          return;
+        end
+      end
     endtask
 
     task wait_writes_drained();
@@ -423,80 +436,94 @@ package pdc_tb_cov_tests_pkg;
       longint unsigned        started = cycle;
       forever begin
         env.reg_read("STATUS", status);
-        if (status[23:16] == 0) return;
+        if (status[23:16] == 0 && !(status & StatusWriteMode)) return;
         if (cycle - started > 10000) begin
-          tb_error("write queue not empty 10000 clocks after the age limit was lowered");
+          tb_error("write queue not drained 10000 clocks after the age limit was lowered");
           return;
         end
       end
     endtask
 
-    // Clock of the first WRITE after log index first, or 0
-    function longint unsigned first_write(int unsigned first);
-      for (int i = first; i < dfi_log.size(); i++)
-      if (dfi_log[i].cmd == DfiWr) return dfi_log[i].cycle;
-      return 0;
+    task wait_read_mode(string step);
+      bit              [31:0] status;
+      longint unsigned        started = cycle;
+      do begin
+        env.reg_read("STATUS", status);
+        if (cycle - started > 4000) begin
+          tb_error($sformatf("%s: WRITE_MODE still set after 4000 clocks", step));
+          return;
+        end
+      end while (status & StatusWriteMode);
+    endtask
+
+    function int unsigned writes_since(int unsigned first);
+      int unsigned count = 0;
+      for (int i = first; i < dfi_log.size(); i++) count += (dfi_log[i].cmd == DfiWr);
+      return count;
     endfunction
 
-    task wait_write(int unsigned first, longint unsigned limit, output longint unsigned seen);
-      longint unsigned started = cycle;
-      seen = 0;
-      while (seen == 0 && cycle - started < limit) begin
-        @(negedge env.sys.clk);
-        seen = first_write(first);
-      end
+    // No write mode and no WRITE while the step is below its cause
+    task expect_read_mode(string step, int unsigned first);
+      longint unsigned entered;
+      watch_mode(step, QuietClocks, entered);
+      if (entered != 0) tb_error($sformatf("%s: WRITE_MODE set at %0d", step, entered));
+      if (writes_since(first) != 0)
+        tb_error($sformatf("%s: %0d WRITEs in read mode", step, writes_since(first)));
+    endtask
+
+    task expect_write_mode(string step, longint unsigned limit, longint unsigned from);
+      longint unsigned entered;
+      watch_mode(step, limit, entered);
+      if (entered == 0)
+        tb_error($sformatf("%s: WRITE_MODE not set within %0d clocks", step, limit));
+      else
+        $display("write_mode: %s, WRITE_MODE set %0d clocks after the cause", step, entered - from);
     endtask
 
     // Writes below the watermark wait, the one that reaches it starts a drain
     task watermark_step();
-      pdc_tb_txn       txn;
-      int unsigned     first = dfi_log.size();
-      longint unsigned seen;
-      int unsigned     writes_in_row = 0;
+      pdc_tb_txn   txn;
+      int unsigned first = dfi_log.size();
+      int unsigned writes_in_row = 0;
 
       env.reg_write("WQ_LOW", 1);
       env.reg_write("WQ_HIGH", HighMark);
       for (int i = 0; i < HighMark - 1; i++) env.issue_wait(new_write());
-      wait_clocks(200);
-      expect_reads_waiting("watermark");
-      if (first_write(first) != 0)
-        tb_error($sformatf(
-                 "WRITE at %0d with %0d writes queued, below WQ_HIGH %0d",
-                 first_write(
-                     first
-                 ),
-                 HighMark - 1,
-                 HighMark
-                 ));
+      expect_read_mode("below WQ_HIGH", first);
 
-      first = dfi_log.size();
-      txn   = new_write();
+      txn = new_write();
       env.issue_wait(txn);
-      wait_write(first, EntryClocks, seen);
-      if (seen == 0)
-        tb_error($sformatf("no WRITE %0d clocks after WQ_HIGH was reached", EntryClocks));
+      expect_write_mode("WQ_HIGH reached", EntryClocks, txn.response_cycle);
 
       // The drain runs to WQ_LOW without a READ between
-      wait_clocks(HighMark * 40);
+      wait_read_mode("drain to WQ_LOW");
       for (int i = first; i < dfi_log.size(); i++) begin
         if (dfi_log[i].cmd == DfiWr) writes_in_row++;
         else if (dfi_log[i].cmd == DfiRd && writes_in_row > 0) break;
       end
-      $display(
-          "write_mode: watermark %0d, first WRITE %0d clocks after the last B, %0d WRITEs in a row",
-          HighMark, seen - txn.response_cycle, writes_in_row);
-      if (writes_in_row < HighMark - 1)
+      $display("write_mode: %0d WRITEs in a row from WQ_HIGH %0d to WQ_LOW 1", writes_in_row,
+               HighMark);
+      if (writes_in_row < HighMark - 1) begin
         tb_error(
             $sformatf(
             "%0d WRITEs before a READ, the drain to WQ_LOW 1 needs %0d", writes_in_row, HighMark - 1
             ));
+        for (int i = first; i < dfi_log.size() && i < first + 40; i++)
+        tb_info($sformatf(
+                "  DFI %0d %s bank group %0d bank %0d",
+                dfi_log[i].cycle,
+                dfi_log[i].cmd.name(),
+                dfi_log[i].bank_group,
+                dfi_log[i].bank
+                ));
+      end
     endtask
 
-    // A lone write waits for its age limit
+    // A lone write waits for its age limit, counted from its B at the latest
     task expiry_step();
       pdc_tb_txn       txn;
       int unsigned     first;
-      longint unsigned seen;
+      longint unsigned entered;
 
       env.reg_write("WQ_HIGH", build.queue_depth);
       env.reg_write("WR_AGE_LIMIT", ExpiryLimit);
@@ -505,30 +532,23 @@ package pdc_tb_cov_tests_pkg;
       first = dfi_log.size();
       txn   = new_write();
       env.issue_wait(txn);
-      wait_write(first, ExpiryLimit + EntryClocks, seen);
-      expect_reads_waiting("expiry");
-      $display("write_mode: age limit %0d, WRITE %0d clocks after the B", ExpiryLimit,
-               seen - txn.response_cycle);
-      if (seen == 0)
+      watch_mode("before the age limit", ExpiryLimit - 4 - (cycle - txn.response_cycle), entered);
+      if (entered != 0)
         tb_error($sformatf(
-                 "no WRITE %0d clocks after the B of a write with age limit %0d",
-                 ExpiryLimit + EntryClocks,
+                 "WRITE_MODE set %0d clocks after the B, age limit %0d",
+                 entered - txn.response_cycle,
                  ExpiryLimit
                  ));
-      else if (seen < txn.response_cycle + ExpiryLimit - 4)
-        tb_error($sformatf(
-                 "WRITE %0d clocks after the B, before the age limit of %0d",
-                 seen - txn.response_cycle,
-                 ExpiryLimit
-                 ));
+      expect_write_mode("age limit passed", EntryClocks, txn.response_cycle + ExpiryLimit);
+      if (writes_since(first) == 0) wait_clocks(EntryClocks);
+      if (writes_since(first) == 0) tb_error("no WRITE of the expired write");
     endtask
 
     // A read of the line of a queued write makes that write urgent
     task urgency_step();
-      pdc_tb_txn       txn;
-      pdc_tb_txn       read;
-      int unsigned     first;
-      longint unsigned seen;
+      pdc_tb_txn   txn;
+      pdc_tb_txn   read;
+      int unsigned first;
 
       env.reg_write("WR_AGE_LIMIT", 4095);
       wait_writes_drained();
@@ -536,20 +556,14 @@ package pdc_tb_cov_tests_pkg;
       first = dfi_log.size();
       txn   = new_write();
       env.issue_wait(txn);
-      wait_clocks(200);
-      expect_reads_waiting("urgency");
-      if (first_write(first) != 0)
-        tb_error($sformatf("WRITE at %0d of a lone write that is not urgent", first_write(first)));
+      expect_read_mode("lone write", first);
 
       read = line_txn(0, port_of(2), txn.addr, 2);
       env.axi[read.port].send(read);
       while (!read.addr_accepted) @(negedge env.sys.clk);
-      wait_write(first, EntryClocks, seen);
-      $display("write_mode: urgent WRITE %0d clocks after the AR of its line",
-               seen - read.addr_cycle);
-      if (seen == 0)
-        tb_error($sformatf("no WRITE %0d clocks after a read of the queued line", EntryClocks));
+      expect_write_mode("read of a queued line", EntryClocks, read.addr_cycle);
       while (!read.response_done) @(negedge env.sys.clk);
+      if (writes_since(first) == 0) tb_error("no WRITE of the urgent write");
     endtask
 
     virtual task run();

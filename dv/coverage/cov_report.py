@@ -10,7 +10,7 @@ import os
 import re
 import sys
 
-TARGET = 90.0
+TARGET = 90
 
 UNITS = [
     ("axi_port", r"pdc_axi_port"),
@@ -110,6 +110,11 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+# Compared in integers, so a figure just below the target never rounds up
+def meets_target(hit, total):
+    return total > 0 and hit * 100 >= total * TARGET
+
+
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
@@ -198,8 +203,8 @@ def main():
               f" {branch_pair[0]:>5}/{branch_pair[1]:<5} {percent(*branch_pair):5.1f}%")
     print(f"{'total':<10} {total_lines[0]:>5}/{total_lines[1]:<5} {percent(*total_lines):5.1f}%"
           f" {total_branches[0]:>5}/{total_branches[1]:<5} {percent(*total_branches):5.1f}%")
-    checks.append((percent(*total_lines) >= TARGET, f"line coverage {percent(*total_lines):.1f}% of {TARGET}%"))
-    checks.append((percent(*total_branches) >= TARGET,
+    checks.append((meets_target(*total_lines), f"line coverage {percent(*total_lines):.1f}% of {TARGET}%"))
+    checks.append((meets_target(*total_branches),
                    f"branch coverage {percent(*total_branches):.1f}% of {TARGET}%"))
 
     # RTL cover properties

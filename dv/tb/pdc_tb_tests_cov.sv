@@ -34,6 +34,7 @@ package pdc_tb_cov_tests_pkg;
     localparam int unsigned RefreshInterval = 1000;
     localparam int unsigned Rounds = 2;
     localparam int unsigned WriteRows = 240;
+    localparam int unsigned RequestLead = 60;
 
     string              mode;
     int unsigned        write_count;
@@ -109,10 +110,14 @@ package pdc_tb_cov_tests_pkg;
       writes_queued = status[23:16];
     endtask
 
-    // Fills the queues, then returns with the write queue at least half full
+    // Fills the queues and returns RequestLead clocks before the next refresh
+    // falls due, so that it falls due inside the drain even when the queues
+    // of a small build drain within one tREFI. A forced REF follows its due
+    // clock within a few row commands.
     task fill_queues();
       int unsigned            reads;
       int unsigned            queued;
+      int unsigned            refreshes;
       bit              [31:0] status;
       longint unsigned        started = cycle;
 
@@ -126,6 +131,14 @@ package pdc_tb_cov_tests_pkg;
           break;
         end
       end
+
+      refreshes = dfi_counts[DfiRef];
+      started   = cycle;
+      while (dfi_counts[DfiRef] == refreshes && cycle - started < RefreshInterval)
+        @(negedge env.sys.clk);
+      if (dfi_counts[DfiRef] == refreshes)
+        tb_error($sformatf("no REF in %0d clocks of traffic", RefreshInterval));
+      wait_clocks(RefreshInterval / 2 - RequestLead);
       traffic_on = 0;
     endtask
 
@@ -386,7 +399,7 @@ package pdc_tb_cov_tests_pkg;
   // Reads that miss rows keep the read queue occupied, so write mode can start
   // only for the cause that each step sets up
   class test_write_mode extends pdc_tb_sys_test;
-    localparam int unsigned HighMark = 6;
+    localparam int unsigned HighLines = 6;
     localparam int unsigned ExpiryLimit = 200;
     localparam int unsigned EntryClocks = 150;
     localparam int unsigned QuietClocks = 200;
@@ -395,6 +408,8 @@ package pdc_tb_cov_tests_pkg;
     int unsigned read_port;
     int unsigned write_port;
     int unsigned line_count;
+    int unsigned high_lines;
+    int unsigned high_mark;
 
     function new(pdc_tb_env env);
       super.new(env);
@@ -487,8 +502,8 @@ package pdc_tb_cov_tests_pkg;
       int unsigned writes_in_row = 0;
 
       env.reg_write("WQ_LOW", 1);
-      env.reg_write("WQ_HIGH", HighMark);
-      for (int i = 0; i < HighMark - 1; i++) env.issue_wait(new_write());
+      env.reg_write("WQ_HIGH", high_mark);
+      for (int i = 0; i < high_lines - 1; i++) env.issue_wait(new_write());
       expect_read_mode("below WQ_HIGH", first);
 
       txn = new_write();
@@ -502,12 +517,13 @@ package pdc_tb_cov_tests_pkg;
         else if (dfi_log[i].cmd == DfiRd && writes_in_row > 0) break;
       end
       $display("write_mode: %0d WRITEs in a row from WQ_HIGH %0d to WQ_LOW 1", writes_in_row,
-               HighMark);
-      if (writes_in_row < HighMark - 1) begin
-        tb_error(
-            $sformatf(
-            "%0d WRITEs before a READ, the drain to WQ_LOW 1 needs %0d", writes_in_row, HighMark - 1
-            ));
+               high_mark);
+      if (writes_in_row < high_mark - 1) begin
+        tb_error($sformatf(
+                 "%0d WRITEs before a READ, the drain to WQ_LOW 1 needs %0d",
+                 writes_in_row,
+                 high_mark - 1
+                 ));
         for (int i = first; i < dfi_log.size() && i < first + 40; i++)
         tb_info($sformatf(
                 "  DFI %0d %s bank group %0d bank %0d",
@@ -573,6 +589,9 @@ package pdc_tb_cov_tests_pkg;
       start_up(1, 0);
       read_port  = port_of(1);
       write_port = port_of(0);
+      high_lines = build.queue_depth / (LineBytes / build.dq_width);
+      if (high_lines > HighLines) high_lines = HighLines;
+      high_mark = high_lines * (LineBytes / build.dq_width);
       env.reg_write("RD_AGE_LIMIT", 4095);
       env.reg_write("WR_AGE_LIMIT", 4095);
       set_backpressure(0, 0);

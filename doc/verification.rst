@@ -186,7 +186,7 @@ known failures. The number of runs per build is given below.
    * - ``dq32_x8_r2``
      - 7
      - 11
-     - 1
+     - 2
    * - ``dq16_r2_p1``
      - 6
      - 5
@@ -703,19 +703,25 @@ waiting. The directed ``write_mode`` test removes the other causes.
 The runs behind this document are listed below. They were made on the tree
 as it stood when the document was written, on a shared machine, and the
 seven scenario properties that the RTL does not yet hold could not be
-checked.
+checked. Each top-level run is of seed 1 unless stated.
 
 .. list-table::
    :header-rows: 1
 
    * - Command or run
      - Result
-   * - ``make tb-build-default``
-     - built in 2 to 4 minutes with two jobs, 3 minutes of CPU
+   * - ``make tb-build-default``, ``tb-build-dq32_x8_r2``,
+       ``tb-build-dq16_r2_p1``
+     - built in 2 to 4 minutes each with two jobs, about 3 minutes of CPU
+       each
    * - ``make cov-build-default``
      - built in 3.8 minutes, 3.8 minutes of CPU
-   * - ``quiesce_sr``, ``quiesce_mrs``, ``write_mode`` on ``default``
-     - passed
+   * - ``quiesce_sr``, ``quiesce_mrs`` and ``write_mode`` on ``default``
+       (seeds 1 and 2) and ``dq32_x8_r2``, ``quiesce_sr`` and
+       ``quiesce_mrs`` on ``dq16_r2_p1``
+     - all passed. Before the request 6 to 32 WRITEs and up to 10 READs
+       were queued, every one reached the DFI before SRE or the MRS, and 1
+       to 4 REFs fell between column commands of each drain
    * - the 39 ``default`` runs of ``top_tests.txt`` and ``sys_tests.txt`` on
        the instrumented build, one at a time
      - all passed, 270 seconds in total, the longest ``target3`` with 52
@@ -726,8 +732,12 @@ checked.
        quiesce tests and not in the other two
    * - the four runs above with mutant M28 applied to a copy
      - ``quiesce_sr`` and ``quiesce_mrs`` failed, with SRE and MRS sent
-       while 22 to 30 writes were queued, so both kill M28.
-       ``self_refresh`` and ``mrs_traffic`` passed
+       while 30 of 32 queued writes were still queued and their data not in
+       the device model, so both kill M28. ``self_refresh`` and
+       ``mrs_traffic`` passed
+   * - ``write_mode`` with mutant M31 applied to a copy
+     - failed, because write mode did not start when the queue reached
+       ``WQ_HIGH``, so it kills M31
 
 ``make coverage``, ``make ci``, ``make test``, ``make formal`` and ``make
 mutants`` were not run in full for this document, so it gives no figure of

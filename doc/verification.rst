@@ -456,11 +456,26 @@ in ``return`` are not measured, and statistics saturation is not tested.
 7.3 Results
 -----------
 
-The full target was not run on this revision, so this document gives no line
-or branch figure. The runs that were made are listed in section 9. On the
-instrumented default build, the report read the data of four runs without an
-error, and it flagged the two ``pdc_dfi`` exclusions whose tokens had moved
-in the RTL of this tree. Those ranges are refreshed when the RTL settles.
+The full target was not run on this revision. The report was run on the 42
+top-level runs of the ``default`` build alone, without the unit benches and
+the other builds, and printed the totals below with the exclusions of
+section 7.2. They are a lower bound for this tree and not the figure of the
+target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs merged
+     - Lines
+     - Branches
+   * - 42 top-level runs of ``default``
+     - 2447 / 2499, 97.9 %
+     - 752 / 778, 96.7 %
+
+The same report flagged the two ``pdc_dfi`` exclusions whose tokens had moved
+in the RTL of this tree, and those ranges are refreshed when the RTL
+settles. ``UnexpectedReadData`` and ``RankSwitchRead`` were not hit, because
+their runs (the dfi unit bench and ``dq32_x8_r2``) were not part of it.
 
 8. Cover points
 ===============
@@ -726,10 +741,14 @@ checked. Each top-level run is of seed 1 unless stated.
        the instrumented build, one at a time
      - all passed, 270 seconds in total, the longest ``target3`` with 52
        seconds
-   * - ``quiesce_sr``, ``quiesce_mrs``, ``self_refresh`` and ``mrs_traffic``
-       through ``run_top.sh`` with coverage data
-     - passed, ``ForcedRefreshWhileDraining`` hit 5 and 4 times in the
-       quiesce tests and not in the other two
+   * - the 42 ``default`` runs of the four lists through ``run_top.sh``
+       on the instrumented build, two at a time, then ``make cov-report``
+     - all passed in 96 seconds. ``ForcedRefreshWhileDraining`` was hit 8
+       times in each quiesce test, and the report ended with ``coverage:
+       64 passed, 12 failed`` for the reasons of section 7.3 and the seven
+       scenario properties not yet in the RTL
+   * - ``make cov-unit-unit-sched-default``
+     - passed in 144 seconds, most of it the build
    * - the four runs above with mutant M28 applied to a copy
      - ``quiesce_sr`` and ``quiesce_mrs`` failed, with SRE and MRS sent
        while 30 of 32 queued writes were still queued and their data not in

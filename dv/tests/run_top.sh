@@ -2,10 +2,6 @@
 # =============================================================================
 # run_top.sh : runs top-level test lists and tallies results
 # =============================================================================
-# Usage: run_top.sh KNOWN_LIST LIST...
-# TOP_JOBS runs in parallel. With TB_PREBUILT set the binaries must exist.
-# With COV_DATA set every run writes its coverage data there, and only a
-# passing run keeps it. With RUN_DIR set every run leaves its result there.
 
 set -u
 
@@ -14,6 +10,8 @@ shift
 build_dir=${BUILD_DIR:-build}
 timeout_s=${TB_TIMEOUT:-900}
 jobs=${TOP_JOBS:-1}
+
+# Coverage data and one result file per run, for make coverage
 cov_dir=${COV_DATA:-}
 run_dir=${RUN_DIR:-}
 work=$(mktemp -d)
@@ -72,6 +70,7 @@ for list in "$@"; do
   while read -r build test seed; do
     [[ -z ${build:-} || $build == \#* ]] && continue
 
+    # Coverage builds are made beforehand, so only their binaries are checked
     if [[ -z ${build_ok[$build]:-} ]]; then
       build_ok[$build]=0
       if [[ -n ${TB_PREBUILT:-} ]]; then

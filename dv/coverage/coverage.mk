@@ -21,6 +21,9 @@ COV_UNIT_RUNS = $(addprefix unit-axi_port-dq,$(AXI_PORT_BUILDS)) \
                 $(addprefix unit-sched-,$(SCHED_BUILDS)) \
                 $(addprefix unit-timing-,$(TIMING_UNIT_BUILDS))
 
+COV_UNIT_BENCHES := unit-axi_port unit-csr unit-datapath unit-dfi unit-map_arb unit-models \
+                    unit-sched unit-timing
+
 .PHONY: coverage cov-builds cov-units cov-top cov-report
 
 # -----------------------------------------------------------------------------
@@ -31,6 +34,8 @@ COV_UNIT_RUNS = $(addprefix unit-axi_port-dq,$(AXI_PORT_BUILDS)) \
 # random initial state, the same seeds and the known failures. The report
 # runs even when a test failed, and either failure fails the target.
 coverage:
+	@missing="$(filter-out $(COV_UNIT_BENCHES),$(UNIT_TARGETS))"; \
+	 if [ -n "$$missing" ]; then echo "coverage: no coverage runs for $$missing"; exit 1; fi
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/runs $(COV_DIR)/logs
 	@mkdir -p $(COV_DIR)/data $(COV_DIR)/runs $(COV_DIR)/logs
 	@$(MAKE) --no-print-directory -j $(COV_JOBS) cov-builds cov-units; \

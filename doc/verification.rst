@@ -732,9 +732,9 @@ checked. Each top-level run is of seed 1 unless stated.
    * - ``make cov-build-default``
      - built in 3.8 minutes, 3.8 minutes of CPU
    * - ``quiesce_sr``, ``quiesce_mrs`` and ``write_mode`` on ``default``
-       (seeds 1 and 2) and ``dq32_x8_r2``, ``quiesce_sr`` and
-       ``quiesce_mrs`` on ``dq16_r2_p1``
-     - all passed. Before the request 6 to 32 WRITEs and up to 10 READs
+       (seeds 1 to 8) and ``dq32_x8_r2`` (seeds 1 to 4), ``quiesce_sr`` and
+       ``quiesce_mrs`` on ``dq16_r2_p1`` (seeds 1 to 4)
+     - all 44 runs passed. Before the request 6 to 32 WRITEs and up to 10 READs
        were queued, every one reached the DFI before SRE or the MRS, and 1
        to 4 REFs fell between column commands of each drain
    * - the 39 ``default`` runs of ``top_tests.txt`` and ``sys_tests.txt`` on

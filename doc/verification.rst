@@ -734,9 +734,10 @@ checked. Each top-level run is of seed 1 unless stated.
    * - ``quiesce_sr``, ``quiesce_mrs`` and ``write_mode`` on ``default``
        (seeds 1 to 8) and ``dq32_x8_r2`` (seeds 1 to 4), ``quiesce_sr`` and
        ``quiesce_mrs`` on ``dq16_r2_p1`` (seeds 1 to 4)
-     - all 44 runs passed. Before the request 6 to 32 WRITEs and up to 10 READs
-       were queued, every one reached the DFI before SRE or the MRS, and 1
-       to 4 REFs fell between column commands of each drain
+     - all 44 runs passed. In the seed 1 runs 6 to 32 WRITEs and up to 10
+       READs were queued at the request, every one reached the DFI before
+       SRE or the MRS, and 1 to 4 REFs fell between column commands of each
+       drain
    * - the 39 ``default`` runs of ``top_tests.txt`` and ``sys_tests.txt`` on
        the instrumented build, one at a time
      - all passed, 270 seconds in total, the longest ``target3`` with 52

@@ -691,7 +691,7 @@ the specification why that run reaches the scenario.
    * - Bank reserved for the real-time read
      - ``RtBankReserved``
      - ``target2``
-     - a third of the real-time reads go to another row of a busy bank
+     - 30 percent of the real-time reads go to another row of a busy bank
    * - Best-effort read held by the real-time reserve
      - ``CoverReserveBlocks``
      - ``target2``

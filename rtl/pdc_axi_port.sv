@@ -81,7 +81,7 @@ module pdc_axi_port
     input  logic                    wbuf_done_i,
     input  logic [   SlotWidth-1:0] wbuf_done_slot_i,
 
-    // Read return from the datapath
+    // Read return, in the clock the beat is on the DFI
     input logic                    rbuf_wr_en_i,
     input logic [   SlotWidth-1:0] rbuf_wr_slot_i,
     input logic [BeatIdxWidth-1:0] rbuf_wr_beat_i,

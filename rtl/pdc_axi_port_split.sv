@@ -4,6 +4,7 @@
 
 module pdc_axi_port_split
   import pdc_pkg::*;
+  import pdc_axi_port_pkg::*;
 #(
     parameter int unsigned UserWidth = 1,
     parameter bit          WrapSplit = 1'b0
@@ -11,9 +12,11 @@ module pdc_axi_port_split
     input logic clk_i,
     input logic rst_ni,
 
-    // Burst in
+    // Burst in, taken while accept_i is set
+    input  logic                 accept_i,
+    input  logic                 burst_valid_i,
     output logic                 burst_ready_o,
-    input  logic                 burst_push_i,
+    output logic                 burst_fixed_o,
     input  logic [AddrWidth-1:0] burst_addr_i,
     input  logic [          7:0] burst_len_i,
     input  logic [          2:0] burst_size_i,
@@ -21,18 +24,12 @@ module pdc_axi_port_split
     input  logic [UserWidth-1:0] burst_user_i,
 
     // Line visits out
-    output logic                       visit_valid_o,
-    input  logic                       visit_ready_i,
-    output logic [  LineAddrWidth-1:0] visit_line_o,
-    output logic [LineOffsetWidth-1:0] visit_offset_o,
-    output logic [                2:0] visit_size_o,
-    output logic [                7:0] visit_count_o,
-    output logic [LineOffsetWidth-1:0] visit_wrap_o,
-    output logic                       visit_fixed_o,
-    output logic                       visit_last_o,
-    output logic                       visit_hold_o,
-    output logic                       visit_revisit_o,
-    output logic [      UserWidth-1:0] visit_user_o
+    output logic                   visit_valid_o,
+    input  logic                   visit_ready_i,
+    output visit_t                 visit_o,
+    output logic                   visit_hold_o,
+    output logic                   visit_revisit_o,
+    output logic   [UserWidth-1:0] visit_user_o
 );
 
   `include "pdc_assert.svh"
@@ -165,10 +162,15 @@ module pdc_axi_port_split
   // Current and waiting burst
   // ===========================================================================
 
+  logic         burst_push;
   logic         pop;
   logic         cur_done;
   split_state_t incoming;
   split_state_t advanced;
+
+  assign burst_ready_o = accept_i && !next_valid_q;
+  assign burst_push = burst_valid_i && burst_ready_o;
+  assign burst_fixed_o = burst_push && (burst_type_i == BurstFixed);
 
   assign pop = cur_valid_q && visit_ready_i;
   assign cur_done = pop && cur_q.last;
@@ -192,11 +194,11 @@ module pdc_axi_port_split
         next_valid_d = 1'b0;
       end else begin
         cur_d       = incoming;
-        cur_valid_d = burst_push_i;
+        cur_valid_d = burst_push;
       end
     end
 
-    if (burst_push_i && cur_valid_q && !cur_done) begin
+    if (burst_push && cur_valid_q && !cur_done) begin
       next_d       = incoming;
       next_valid_d = 1'b1;
     end
@@ -221,15 +223,14 @@ module pdc_axi_port_split
   // Outputs
   // ===========================================================================
 
-  assign burst_ready_o   = !next_valid_q;
   assign visit_valid_o   = cur_valid_q;
-  assign visit_line_o    = cur_q.line;
-  assign visit_offset_o  = cur_q.offset;
-  assign visit_size_o    = cur_q.size;
-  assign visit_count_o   = cur_q.count;
-  assign visit_wrap_o    = cur_q.wrap;
-  assign visit_fixed_o   = cur_q.fixed;
-  assign visit_last_o    = cur_q.last;
+  assign visit_o.line    = cur_q.line;
+  assign visit_o.offset  = cur_q.offset;
+  assign visit_o.size    = cur_q.size;
+  assign visit_o.count   = cur_q.count;
+  assign visit_o.wrap    = cur_q.wrap;
+  assign visit_o.fixed   = cur_q.fixed;
+  assign visit_o.last    = cur_q.last;
   assign visit_hold_o    = cur_q.first && cur_q.wraps_back;
   assign visit_revisit_o = cur_q.last && cur_q.wraps_back;
   assign visit_user_o    = cur_q.user;
@@ -247,7 +248,6 @@ module pdc_axi_port_split
   assign visit_unwrapped = !cur_q.fixed && (WrapSplit || (cur_q.line_wrap != '0));
   assign unused_check    = ^{visit_end_byte, visit_unwrapped};
 
-  `PDC_ASSERT(PushOnlyWhenReady, burst_push_i |-> burst_ready_o)
   `PDC_ASSERT(CountWithinRemaining, cur_valid_q |-> cur_q.count <= cur_q.remaining)
   `PDC_ASSERT(LastMatchesCount, cur_valid_q |-> cur_q.last == (cur_q.count == cur_q.remaining))
   `PDC_ASSERT(VisitStaysInLine, cur_valid_q && visit_unwrapped |-> visit_end_byte < 9'(LineBytes))

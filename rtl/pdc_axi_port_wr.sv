@@ -4,6 +4,7 @@
 
 module pdc_axi_port_wr
   import pdc_pkg::*;
+  import pdc_axi_port_pkg::*;
 #(
     parameter  int unsigned DQ_WIDTH     = 64,
     parameter  int unsigned ID_WIDTH     = 4,
@@ -62,8 +63,6 @@ module pdc_axi_port_wr
   localparam int unsigned BeatsPerLine = beats_per_line(DQ_WIDTH);
   localparam int unsigned BeatBits = $clog2(BeatsPerLine);
   localparam int unsigned BurstsPerLine = bursts_per_line(DQ_WIDTH);
-  localparam int unsigned BankDepth = BUFFER_LINES * BeatsPerLine / 2;
-  localparam int unsigned BankAddrWidth = $clog2(BankDepth);
   localparam int unsigned Responses = BUFFER_LINES;
   localparam int unsigned RespWidth = $clog2(Responses);
   localparam int unsigned DoneWidth = (BurstsPerLine > 1) ? $clog2(BurstsPerLine) : 1;
@@ -72,11 +71,6 @@ module pdc_axi_port_wr
   localparam logic [1:0] RespSlvErr = 2'b10;
 
   typedef logic [BeatBits-1:0] beat_t;
-
-  function automatic logic [BankAddrWidth-1:0] bank_addr(input logic [SlotBits-1:0] slot,
-                                                         input beat_t beat);
-    return BankAddrWidth'((32'(slot) << (BeatBits - 1)) | (32'(beat) >> 1));
-  endfunction
 
   function automatic logic [RespWidth-1:0] resp_next(input logic [RespWidth-1:0] index);
     return (32'(index) == Responses - 1) ? '0 : index + 1'b1;
@@ -92,7 +86,6 @@ module pdc_axi_port_wr
   logic [RespWidth-1:0] resp_head_q;
   logic [RespWidth-1:0] resp_tail_q;
   logic [  RespWidth:0] resp_count_q;
-  logic                 split_ready;
   logic                 aw_push;
   logic                 b_fire;
   logic                 fixed_done;
@@ -100,14 +93,12 @@ module pdc_axi_port_wr
   logic                 line_done;
   logic [RespWidth-1:0] line_done_index;
 
-  assign awready_o = enable_i && !stall_i && split_ready && (32'(resp_count_q) < Responses);
-  assign aw_push   = awvalid_i && awready_o;
-  assign fixed_o   = aw_push && (awburst_i == 2'b00);
+  assign aw_push  = awvalid_i && awready_o;
 
-  assign bvalid_o  = (resp_count_q != '0) && resp_done_q[resp_head_q];
-  assign bid_o     = resp_id_q[resp_head_q];
-  assign bresp_o   = resp_err_q[resp_head_q] ? RespSlvErr : RespOkay;
-  assign b_fire    = bvalid_o && bready_i;
+  assign bvalid_o = (resp_count_q != '0) && resp_done_q[resp_head_q];
+  assign bid_o    = resp_id_q[resp_head_q];
+  assign bresp_o  = resp_err_q[resp_head_q] ? RespSlvErr : RespOkay;
+  assign b_fire   = bvalid_o && bready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,18 +136,12 @@ module pdc_axi_port_wr
   // Burst split and slot choice
   // ===========================================================================
 
-  logic                       visit_valid;
-  logic                       visit_ready;
-  logic [  LineAddrWidth-1:0] visit_line;
-  logic [LineOffsetWidth-1:0] visit_offset;
-  logic [                2:0] visit_size;
-  logic [                7:0] visit_count;
-  logic [LineOffsetWidth-1:0] visit_wrap;
-  logic                       visit_fixed;
-  logic                       visit_last;
-  logic                       visit_hold;
-  logic                       visit_revisit;
-  logic [      RespWidth-1:0] visit_resp;
+  logic                   visit_valid;
+  logic                   visit_ready;
+  visit_t                 visit;
+  logic                   visit_hold;
+  logic                   visit_revisit;
+  logic   [RespWidth-1:0] visit_resp;
 
   pdc_axi_port_split #(
       .UserWidth(RespWidth),
@@ -164,8 +149,10 @@ module pdc_axi_port_wr
   ) u_split (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .burst_ready_o  (split_ready),
-      .burst_push_i   (aw_push),
+      .accept_i       (enable_i && !stall_i && (32'(resp_count_q) < Responses)),
+      .burst_valid_i  (awvalid_i),
+      .burst_ready_o  (awready_o),
+      .burst_fixed_o  (fixed_o),
       .burst_addr_i   (awaddr_i),
       .burst_len_i    (awlen_i),
       .burst_size_i   (awsize_i),
@@ -173,13 +160,7 @@ module pdc_axi_port_wr
       .burst_user_i   (resp_tail_q),
       .visit_valid_o  (visit_valid),
       .visit_ready_i  (visit_ready),
-      .visit_line_o   (visit_line),
-      .visit_offset_o (visit_offset),
-      .visit_size_o   (visit_size),
-      .visit_count_o  (visit_count),
-      .visit_wrap_o   (visit_wrap),
-      .visit_fixed_o  (visit_fixed),
-      .visit_last_o   (visit_last),
+      .visit_o        (visit),
       .visit_hold_o   (visit_hold),
       .visit_revisit_o(visit_revisit),
       .visit_user_o   (visit_resp)
@@ -192,7 +173,7 @@ module pdc_axi_port_wr
 
   logic [SlotBits-1:0] done_slot;
 
-  assign slot_take = visit_ready && !visit_fixed && !visit_revisit;
+  assign slot_take = visit_ready && !visit.fixed && !visit_revisit;
   assign done_slot = wbuf_done_slot_i[SlotBits-1:0];
 
   pdc_axi_port_slots #(
@@ -240,7 +221,7 @@ module pdc_axi_port_wr
   assign wready_o = enable_i && v_active_q && (v_fixed_q || wq_room);
   assign w_fire = wvalid_i && wready_o;
   assign v_finish = w_fire && (v_count_q == '0);
-  assign visit_ready = visit_valid && (visit_fixed || visit_revisit || pick_valid) &&
+  assign visit_ready = visit_valid && (visit.fixed || visit_revisit || pick_valid) &&
       (!v_active_q || v_finish);
 
   assign v_beat = v_offset_q[LineOffsetWidth-1:LaneBits];
@@ -284,12 +265,12 @@ module pdc_axi_port_wr
     end else if (visit_ready) begin
       v_active_q  <= 1'b1;
       v_slot_q    <= visit_revisit ? hold_slot_q : pick_slot;
-      v_line_q    <= visit_line;
-      v_offset_q  <= visit_offset;
-      v_count_q   <= visit_count;
-      v_size_q    <= visit_size;
-      v_fixed_q   <= visit_fixed;
-      v_last_q    <= visit_last;
+      v_line_q    <= visit.line;
+      v_offset_q  <= visit.offset;
+      v_count_q   <= visit.count;
+      v_size_q    <= visit.size;
+      v_fixed_q   <= visit.fixed;
+      v_last_q    <= visit.last;
       v_hold_q    <= visit_hold;
       v_revisit_q <= visit_revisit;
       v_first_q   <= 1'b1;
@@ -324,7 +305,7 @@ module pdc_axi_port_wr
       hold_lane_q <= '0;
     end else if (visit_ready && visit_hold) begin
       hold_slot_q <= pick_slot;
-      hold_lane_q <= visit_offset[LaneBits-1:0];
+      hold_lane_q <= visit.offset[LaneBits-1:0];
     end
   end
 
@@ -476,47 +457,38 @@ module pdc_axi_port_wr
   // Write buffer, two banks by beat parity
   // ===========================================================================
 
-  logic  [DataWidth-1:0] bank_rdata [2];
-  logic                  rd_bank_q;
   logic  [StrbWidth-1:0] rd_strb_q;
   beat_t                 rd_beat;
   logic  [ SlotBits-1:0] fetch_slot;
 
   assign fetch_slot = wbuf_rd_slot_i[SlotBits-1:0];
-
   assign rd_beat    = beat_t'(wbuf_rd_beat_i);
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    logic read;
-    logic write;
-
-    assign read  = wbuf_rd_en_i && (rd_beat[0] == (bank == 1));
-    assign write = wq_pop && (head_beat[0] == (bank == 1));
-
-    pdc_ram_1p #(
-        .Depth(BankDepth),
-        .Width(DataWidth)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (read || write),
-        .we_i   (!read),
-        .addr_i (read ? bank_addr(fetch_slot, rd_beat) : bank_addr(head_slot, head_beat)),
-        .wdata_i(head_data),
-        .rdata_o(bank_rdata[bank])
-    );
-  end
+  pdc_axi_port_buffer #(
+      .Slots       (BUFFER_LINES),
+      .BeatsPerLine(BeatsPerLine),
+      .Width       (DataWidth)
+  ) u_buffer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (wq_pop),
+      .wr_slot_i(head_slot),
+      .wr_beat_i(head_beat),
+      .wr_data_i(head_data),
+      .rd_en_i  (wbuf_rd_en_i),
+      .rd_slot_i(fetch_slot),
+      .rd_beat_i(rd_beat),
+      .rd_data_o(wbuf_rd_data_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_bank_q <= 1'b0;
       rd_strb_q <= '0;
     end else if (wbuf_rd_en_i) begin
-      rd_bank_q <= rd_beat[0];
       rd_strb_q <= strb_q[fetch_slot][rd_beat];
     end
   end
 
-  assign wbuf_rd_data_o = bank_rdata[rd_bank_q];
   assign wbuf_rd_strb_o = rd_strb_q;
 
   // ===========================================================================
@@ -556,8 +528,8 @@ module pdc_axi_port_wr
   logic [8:0] visit_end_byte;
   logic       unused_visit;
 
-  assign visit_end_byte = 9'(visit_offset) + (9'(visit_count) << visit_size);
-  assign unused_visit = ^{visit_wrap, wq_full, req_full, req_count, wlast_i, queued_q,
+  assign visit_end_byte = 9'(visit.offset) + (9'(visit.count) << visit.size);
+  assign unused_visit = ^{visit.wrap, wq_full, req_full, req_count, wlast_i, queued_q,
                           wbuf_rd_beat_i, wbuf_rd_slot_i, wbuf_done_slot_i, visit_end_byte};
 
   `PDC_ASSERT(WlastMatchesBurst, w_fire |-> wlast_i == (v_count_q == '0 && v_last_q))
@@ -571,12 +543,12 @@ module pdc_axi_port_wr
   `PDC_ASSERT(RespCountInRange, 32'(resp_count_q) <= Responses)
   `PDC_ASSERT(DoneOnlyOutstanding, line_done |-> !resp_done_q[line_done_index])
   `PDC_ASSERT(TwoDoneDistinct, line_done && fixed_done |-> line_done_index != fixed_done_index)
-  `PDC_ASSERT(VisitNoWrap, visit_valid && !visit_fixed |-> visit_end_byte < 9'(LineBytes))
+  `PDC_ASSERT(VisitNoWrap, visit_valid && !visit.fixed |-> visit_end_byte < 9'(LineBytes))
   `PDC_COVER(PartialLine, req_fire && (wr_req_o.partial != '0))
   `PDC_COVER(NarrowAssembly, w_fire && !beat_close)
   `PDC_COVER(WriteWaitsForFetch, !wq_empty && head_conflict)
-  `PDC_ASSERT(HoldNotLast, visit_valid && visit_hold |-> !visit_last)
-  `PDC_ASSERT(RevisitLast, visit_valid && visit_revisit |-> visit_last)
+  `PDC_ASSERT(HoldNotLast, visit_valid && visit_hold |-> !visit.last)
+  `PDC_ASSERT(RevisitLast, visit_valid && visit_revisit |-> visit.last)
   `PDC_ASSERT(RevisitSameLine, w_fire && v_revisit_q |-> !queued_q[v_slot_q])
   `PDC_COVER(FixedWrite, fixed_done)
   `PDC_COVER(RevisitWrite, v_finish && v_revisit_q)

@@ -37,11 +37,16 @@ module pdc_dfi_rd
   localparam int unsigned TagWidth = $bits(tag_t);
   localparam int unsigned TagCountWidth = $clog2(RdFifoDepth + 1);
 
+  // A READ may reach rd_issue_i up to one clock after it was chosen, so up
+  // to three READs can be chosen against one ready value. Ready leaves room
+  // for all of them.
+  localparam int unsigned ReadyLimit = RdFifoDepth - 3;
+
   logic                     rd_push_q;
   tag_t                     rd_push_tag_q;
-  logic                     capture_valid_q;
-  logic [    DataWidth-1:0] capture_data_q;
-  logic [    MaskWidth-1:0] capture_dbi_q;
+  logic                     beat_valid;
+  logic                     beat_valid_q;
+  logic                     unexpected_q;
   logic                     beat_q;
   logic                     paired;
   logic                     tag_pop;
@@ -51,29 +56,25 @@ module pdc_dfi_rd
   logic [TagCountWidth-1:0] tag_count_next;
   logic                     fifo_ready_q;
 
+  assign beat_valid = |dfi_rddata_valid_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_push_q       <= 1'b0;
-      rd_push_tag_q   <= '0;
-      capture_valid_q <= 1'b0;
-      capture_data_q  <= '0;
-      capture_dbi_q   <= '0;
-      beat_q          <= 1'b0;
-      fifo_ready_q    <= 1'b0;
+      rd_push_q     <= 1'b0;
+      rd_push_tag_q <= '0;
+      beat_valid_q  <= 1'b0;
+      unexpected_q  <= 1'b0;
+      beat_q        <= 1'b0;
+      fifo_ready_q  <= 1'b0;
     end else begin
-      rd_push_q       <= rd_issue_i;
-      rd_push_tag_q   <= rd_issue_tag_i;
-      capture_valid_q <= |dfi_rddata_valid_i;
-      if (|dfi_rddata_valid_i) begin
-        for (int unsigned p = 0; p < Phases; p++) begin
-          capture_data_q[p*2*DQ_WIDTH+:2*DQ_WIDTH] <= dfi_rddata_i[p];
-          capture_dbi_q[p*DQ_WIDTH/4+:DQ_WIDTH/4]  <= dfi_rddata_dbi_i[p];
-        end
-      end
+      rd_push_q     <= rd_issue_i;
+      rd_push_tag_q <= rd_issue_tag_i;
+      beat_valid_q  <= beat_valid;
+      unexpected_q  <= beat_valid && tags_empty;
       if (paired) begin
         beat_q <= !beat_q;
       end
-      fifo_ready_q <= (tag_count_next <= TagCountWidth'(RdFifoDepth - 2));
+      fifo_ready_q <= (tag_count_next <= TagCountWidth'(ReadyLimit));
     end
   end
 
@@ -95,21 +96,25 @@ module pdc_dfi_rd
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign paired              = capture_valid_q && !tags_empty;
+  // The beat is passed on in its DFI clock, steered by the head tag, so a
+  // port can load its R register from it without a capture register ahead.
+  assign paired              = beat_valid && !tags_empty;
   assign tag_pop             = paired && beat_q;
-
-  // A READ chosen in this clock is pushed in the next one, and a READ in the
-  // push register may still be counted, so ready leaves room for both.
   assign tag_count_next      = tag_count + TagCountWidth'(rd_push_q) - TagCountWidth'(tag_pop);
 
   assign rd_fifo_ready_o     = fifo_ready_q;
-  assign rd_inflight_empty_o = tags_empty && !capture_valid_q && !rd_push_q;
+  assign rd_inflight_empty_o = tags_empty && !beat_valid_q && !rd_push_q;
   assign rd_valid_o          = paired;
   assign rd_tag_o            = head_tag;
   assign rd_beat_o           = beat_q;
-  assign rd_data_o           = capture_data_q;
-  assign rd_dbi_o            = capture_dbi_q;
-  assign unexpected_rd_o     = capture_valid_q && tags_empty;
+  assign unexpected_rd_o     = unexpected_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < Phases; p++) begin
+      rd_data_o[p*2*DQ_WIDTH+:2*DQ_WIDTH] = dfi_rddata_i[p];
+      rd_dbi_o[p*DQ_WIDTH/4+:DQ_WIDTH/4]  = dfi_rddata_dbi_i[p];
+    end
+  end
 
   // ===========================================================================
   // Assertions

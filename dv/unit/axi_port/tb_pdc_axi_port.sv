@@ -514,16 +514,20 @@ module tb_pdc_axi_port;
     if (rst_n && !enable && (awready || wready || arready)) fail("ready while not enabled");
   end
 
-  // Bypass: every arriving beat is on R in its own clock, and the first line
-  // request follows the AR handshake by one clock.
-  bit ar_seen = 0;
+  // Bypass: every arriving beat is on R in the next clock, and the first
+  // line request follows the AR handshake by one clock.
+  bit    ar_seen = 0;
+  bit    arrival_seen = 0;
+  data_t arrival_data;
   always @(posedge clk) begin
     if (rst_n && bypass_check) begin
-      if (rbuf_wr_en && !(rvalid && rdata === rbuf_wr_data))
-        fail("arriving read beat not bypassed to R in the same clock");
+      if (arrival_seen && !(rvalid && rdata === arrival_data))
+        fail("arriving read beat not on R in the next clock");
       if (ar_seen && !rd_req_valid) fail("no line request in the clock after AR");
       ar_seen = arvalid && arready;
     end
+    arrival_seen = rbuf_wr_en;
+    arrival_data = rbuf_wr_data;
   end
 
   // ===========================================================================
@@ -756,12 +760,13 @@ module tb_pdc_axi_port;
   // ===========================================================================
 
   // The lines of one ID return in the given order, each arrival 1 + gap
-  // clocks after the one before, with R always ready. In the model a beat
-  // goes on R in its arrival clock once the beat ahead of it in R order has
+  // clocks after the one before, with R always ready. The model counts in
+  // clocks of the R register's input, which R shows one clock later. A beat
+  // goes to R in its arrival clock once the beat ahead of it in R order has
   // left. Otherwise it is read from the buffer no earlier than the clock
   // after its arrival, the clock after the beat ahead was handled and the
-  // clock that beat is on R, skipping clocks in which an arrival uses the
-  // same RAM bank, and it is on R one clock after the read.
+  // clock that beat went to R, skipping clocks in which an arrival uses the
+  // same RAM bank, and it goes to R one clock after the read.
   int idle_last_beats = 0;
   int finish_arrivals = 0;
 
@@ -817,16 +822,16 @@ module tb_pdc_axi_port;
     end
 
     // Play the script and check every beat that meets an idle R
-    for (int step = 0; step <= clock + 1; step++) begin
+    for (int step = 0; step <= clock + 2; step++) begin
       @(posedge clk);
-      if (step > 0 && at_clock.exists(step - 1) && qualify[at_clock[step-1]]) begin
-        automatic int index = at_clock[step-1];
+      if (step > 1 && at_clock.exists(step - 2) && qualify[at_clock[step-2]]) begin
+        automatic int index = at_clock[step-2];
         automatic int line = index / BeatsPerLine;
         automatic int beat = index % BeatsPerLine;
         if (beat == BeatsPerLine - 1) idle_last_beats++;
         if (!(rvalid && int'(rid) == id && rdata === dram_beat(line_addr[line], beat)))
           fail($sformatf(
-               "line %0d beat %0d met an idle R in clock %0d but was not on R", line, beat, step - 1
+               "line %0d beat %0d met an idle R in clock %0d but was not on R", line, beat, step - 2
                ));
       end
       if (at_clock.exists(step)) begin
@@ -914,7 +919,7 @@ module tb_pdc_axi_port;
     $display("idle R: %0d last beats checked, %0d first beats in a finishing clock",
              idle_last_beats, finish_arrivals);
     if (idle_last_beats == 0 || finish_arrivals == 0) fail("idle-R sequences not reached");
-    finish_case("last beat on R in its arrival clock", start_errors);
+    finish_case("last beat on R in the clock after its arrival", start_errors);
 
     // Full-line writes and read-back
     start_errors = errors;

@@ -869,8 +869,14 @@ module tb_pdc_dfi_maint;
   logic [DataWidth-1:0] beat_in_dfi_data;
   logic [MaskWidth-1:0] beat_in_dfi_dbi;
   bit                   beat_expected_paired;
+  logic                 seen_valid;
+  tag_t                 seen_tag;
+  logic                 seen_beat;
+  logic [DataWidth-1:0] seen_data;
+  logic [MaskWidth-1:0] seen_dbi;
 
-  // A beat on the DFI in clock c is presented to the datapath in clock c + 1
+  // A beat on the DFI in clock c is presented to the datapath in clock c,
+  // sampled by send_beat, and an unexpected beat is flagged in clock c + 1
   always @(negedge clk) begin
 `ifdef DFI_TRACE
     if (check_capture)
@@ -890,17 +896,17 @@ module tb_pdc_dfi_maint;
     if (check_capture) begin
       if (beat_in_dfi) begin
         if (beat_expected_paired) begin
-          check(rd_valid && !unexpected_rd, "captured beat is presented");
-          check(rd_tag == bench_tags[0], $sformatf("tag %h expected %h", rd_tag, bench_tags[0]));
-          check(rd_beat == beat_index, $sformatf("beat index %0d", rd_beat));
-          check(rd_data == beat_in_dfi_data && rd_dbi == beat_in_dfi_dbi, "captured data");
+          check(seen_valid && !unexpected_rd, "captured beat is presented");
+          check(seen_tag == bench_tags[0], $sformatf("tag %h expected %h", seen_tag, bench_tags[0]));
+          check(seen_beat == beat_index, $sformatf("beat index %0d", seen_beat));
+          check(seen_data == beat_in_dfi_data && seen_dbi == beat_in_dfi_dbi, "captured data");
           if (beat_index) begin
             void'(bench_tags.pop_front());
           end
           beat_index = !beat_index;
           beats_returned++;
         end else begin
-          check(!rd_valid && unexpected_rd, "beat with no read outstanding is discarded");
+          check(!seen_valid && unexpected_rd, "beat with no read outstanding is discarded");
           unexpected_expected++;
         end
       end else begin
@@ -931,6 +937,12 @@ module tb_pdc_dfi_maint;
     beat_in_dfi_data     = data;
     beat_in_dfi_dbi      = dbi;
     beat_expected_paired = paired;
+    #1;
+    seen_valid = rd_valid;
+    seen_tag   = rd_tag;
+    seen_beat  = rd_beat;
+    seen_data  = rd_data;
+    seen_dbi   = rd_dbi;
   endtask
 
   task automatic issue_read(input int id);

@@ -1,0 +1,370 @@
+// =============================================================================
+// pdc_axi_port_rd_seq.sv : read beat sequencer, one visit at a time
+// =============================================================================
+
+module pdc_axi_port_rd_seq
+  import pdc_pkg::*;
+  import pdc_axi_port_pkg::*;
+#(
+    parameter  int unsigned BUFFER_LINES = 32,
+    parameter  int unsigned BeatsPerLine = 2,
+    parameter  int unsigned LaneBits     = 5,
+    localparam int unsigned SlotBits     = (BUFFER_LINES > 1) ? $clog2(BUFFER_LINES) : 1,
+    localparam int unsigned BeatBits     = $clog2(BeatsPerLine)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Arriving beat
+    input logic                arrive_i,
+    input logic [SlotBits-1:0] arrive_slot_i,
+    input logic [BeatBits-1:0] arrive_beat_i,
+
+    // Record table
+    input  logic                      arrive_eligible_i,
+    input  rd_record_t                arrive_record_i,
+    input  logic                      arrive_has_next_i,
+    input  logic       [SlotBits-1:0] arrive_link_i,
+    input  logic                      cand_valid_i,
+    input  logic       [SlotBits-1:0] cand_slot_i,
+    input  rd_record_t                cand_record_i,
+    input  logic                      cand_has_next_i,
+    input  logic       [SlotBits-1:0] cand_link_i,
+    output logic       [SlotBits-1:0] succ_slot_o,
+    input  rd_record_t                succ_record_i,
+    input  logic                      succ_started_i,
+    input  logic                      succ_has_next_i,
+    input  logic       [SlotBits-1:0] succ_link_i,
+    output logic       [SlotBits-1:0] probe_slot_o,
+    output logic       [BeatBits-1:0] probe_beat_o,
+    input  logic                      probe_arrived_i,
+    input  logic                      link_pending_i,
+    input  logic                      tail_is_last_i,
+    input  logic       [SlotBits-1:0] link_tail_i,
+    input  logic       [SlotBits-1:0] alloc_slot_i,
+
+    // Events to the record table
+    output logic                  start_o,
+    output logic                  cand_take_o,
+    output logic                  succ_take_o,
+    output logic                  arrive_take_o,
+    output logic                  finish_o,
+    output logic                  cur_valid_o,
+    output logic                  active_o,
+    output logic                  has_succ_o,
+    output logic [  SlotBits-1:0] cur_slot_o,
+    output logic                  cur_alias_o,
+    output logic [  SlotBits-1:0] cur_source_o,
+    output logic [IdWidthMax-1:0] cur_id_o,
+
+    // Beats to the R output stage
+    input  logic                  out_empty_i,
+    input  logic                  out_room_i,
+    output logic                  emit_o,
+    output logic                  bypass_o,
+    output logic                  ram_read_o,
+    output logic                  beat_fixed_o,
+    output logic                  beat_last_o,
+    output logic                  beat_end_o,
+    output logic [IdWidthMax-1:0] beat_id_o,
+    output logic [StampWidth-1:0] beat_stamp_o
+);
+
+  `include "pdc_assert.svh"
+
+  typedef logic [LineOffsetWidth-LaneBits-1:0] beat_t;
+
+  // ===========================================================================
+  // Current visit
+  // ===========================================================================
+
+  // The sequencer walks the AXI beats of one visit at a time. When it is idle,
+  // the first beat of an eligible visit starts that visit as it arrives, so
+  // the beat reaches the R register in its arrival clock. A waiting
+  // candidate yields to it only when the R queue is empty, because otherwise
+  // R is busy anyway.
+  logic                      active_q;
+  logic       [SlotBits-1:0] slot_q;
+  rd_record_t                visit_q;
+  logic                      need_q;
+  logic                      has_succ_q;
+  logic       [SlotBits-1:0] succ_q;
+
+  logic       [SlotBits-1:0] cur_slot;
+  rd_record_t                cur;
+  logic                      cur_need;
+  beat_t                     cur_beat;
+  logic       [SlotBits-1:0] data_slot;
+
+  always_comb begin
+    if (active_q) begin
+      cur_slot = slot_q;
+      cur      = visit_q;
+      cur_need = need_q;
+    end else begin
+      cur_slot                 = arrive_slot_i;
+      cur                      = arrive_record_i;
+      cur.fixed                = 1'b0;
+      cur.alias_visit          = 1'b0;
+      cur.source               = '0;
+      cur.source[SlotBits-1:0] = arrive_slot_i;
+      cur_need                 = 1'b1;
+    end
+  end
+
+  assign cur_beat  = cur.offset[LineOffsetWidth-1:LaneBits];
+  assign data_slot = cur.alias_visit ? cur.source[SlotBits-1:0] : cur_slot;
+
+  // ===========================================================================
+  // Terms that do not depend on the arrival
+  // ===========================================================================
+
+  logic                             arrive_match;
+  logic                             same_bank;
+  logic                             succ_match;
+  logic                             beat_end;
+  logic       [LineOffsetWidth-1:0] next_offset;
+  logic                             next_need;
+  rd_record_t                       advanced;
+  logic                             tail_is_cand;
+  logic                             tail_is_succ;
+  logic                             tail_is_arrival;
+  logic                             tail_is_cur;
+
+  assign arrive_match = (arrive_slot_i == data_slot) && (beat_t'(arrive_beat_i) == cur_beat);
+  assign same_bank = arrive_beat_i[0] == cur_beat[0];
+  assign succ_match   = (arrive_slot_i == succ_q) &&
+      (succ_record_i.offset[LineOffsetWidth-1:LaneBits] == beat_t'(arrive_beat_i));
+  assign beat_end = cur.count == '0;
+
+  assign next_offset = (cur.offset & ~cur.wrap) |
+      ((cur.offset + LineOffsetWidth'(7'd1 << cur.size)) & cur.wrap);
+  assign next_need = next_offset[LineOffsetWidth-1:LaneBits] != cur_beat;
+
+  always_comb begin
+    advanced        = cur;
+    advanced.offset = next_offset;
+    advanced.count  = cur.count - 8'd1;
+  end
+
+  // The tail compare is made against every slot the sequencer may hold next
+  // clock, so the late take signals only select its result.
+  assign tail_is_cand    = link_tail_i == cand_slot_i;
+  assign tail_is_succ    = link_tail_i == succ_q;
+  assign tail_is_arrival = link_tail_i == arrive_slot_i;
+  assign tail_is_cur     = link_tail_i == cur_slot;
+
+  // ===========================================================================
+  // Step for each value of the arrival bit
+  // ===========================================================================
+
+  // The arrival bit comes from the DFI read-valid input late in the clock.
+  // Every event and next state is computed for both of its values, and the
+  // bit selects between them at the end.
+  logic                      start_h      [2];
+  logic                      cur_valid_h  [2];
+  logic                      bypass_h     [2];
+  logic                      ram_read_h   [2];
+  logic                      emit_h       [2];
+  logic                      finish_h     [2];
+  logic                      cand_take_h  [2];
+  logic                      succ_take_h  [2];
+  logic                      arrive_take_h[2];
+  logic                      active_h     [2];
+  logic       [SlotBits-1:0] slot_h       [2];
+  rd_record_t                visit_h      [2];
+  logic                      need_h       [2];
+  logic                      has_succ_h   [2];
+  logic       [SlotBits-1:0] succ_h       [2];
+
+  for (genvar hyp = 0; hyp < 2; hyp++) begin : g_step
+    localparam logic Arrive = (hyp == 1);
+
+    logic step_start;
+    logic step_cur_valid;
+    logic step_bypass_now;
+    logic step_ram_read;
+    logic step_emit;
+    logic step_finish;
+    logic step_succ_ready;
+    logic step_cand_take;
+    logic step_succ_take;
+    logic step_arrive_take;
+    logic step_link_new;
+
+    // Beat step
+    assign step_start = Arrive && !active_q && arrive_eligible_i && (!cand_valid_i || out_empty_i);
+    assign step_cur_valid = active_q || step_start;
+    assign step_bypass_now = Arrive && step_cur_valid && cur_need && !cur.fixed && out_empty_i &&
+        arrive_match;
+    assign step_ram_read = step_cur_valid && cur_need && !cur.fixed && probe_arrived_i &&
+        !(Arrive && same_bank) && out_room_i;
+    assign step_emit = step_ram_read || step_bypass_now || (step_cur_valid && out_room_i && (cur.fixed || !cur_need));
+    assign step_finish = step_emit && beat_end;
+
+    // Next visit: a ready visit of any ID first, else the successor in order,
+    // else a visit whose first beat arrives in the finishing clock. A
+    // successor whose first beat arrives in the finishing clock is taken in
+    // that clock, because waiting for its started flag would cost two clocks
+    // of idle R.
+    assign step_succ_ready = has_succ_q && (succ_started_i || (Arrive && succ_match));
+    assign step_cand_take = cand_valid_i && (step_finish || (!active_q && !step_start));
+    assign step_succ_take = step_finish && active_q && !cand_valid_i && step_succ_ready;
+    assign step_arrive_take = Arrive && step_finish && active_q && !cand_valid_i && !step_succ_ready &&
+        arrive_eligible_i;
+    assign step_link_new = link_pending_i && !(step_finish && tail_is_last_i);
+
+    always_comb begin
+      active_h[hyp] = active_q;
+      slot_h[hyp]   = slot_q;
+      visit_h[hyp]  = visit_q;
+      need_h[hyp]   = need_q;
+      if (step_cand_take) begin
+        active_h[hyp] = 1'b1;
+        slot_h[hyp]   = cand_slot_i;
+        visit_h[hyp]  = cand_record_i;
+        need_h[hyp]   = 1'b1;
+      end else if (step_succ_take) begin
+        active_h[hyp] = 1'b1;
+        slot_h[hyp]   = succ_q;
+        visit_h[hyp]  = succ_record_i;
+        need_h[hyp]   = 1'b1;
+      end else if (step_arrive_take) begin
+        active_h[hyp] = 1'b1;
+        slot_h[hyp]   = arrive_slot_i;
+        visit_h[hyp]  = arrive_record_i;
+        need_h[hyp]   = 1'b1;
+      end else if (step_finish) begin
+        active_h[hyp] = 1'b0;
+      end else if (step_emit) begin
+        active_h[hyp] = 1'b1;
+        slot_h[hyp]   = cur_slot;
+        visit_h[hyp]  = advanced;
+        need_h[hyp]   = next_need;
+      end else if (step_start) begin
+        active_h[hyp] = 1'b1;
+        slot_h[hyp]   = cur_slot;
+        visit_h[hyp]  = cur;
+        need_h[hyp]   = 1'b1;
+      end
+    end
+
+    // Successor of the visit the sequencer holds next clock
+    always_comb begin
+      has_succ_h[hyp] = has_succ_q;
+      succ_h[hyp]     = succ_q;
+      if (step_cand_take) begin
+        has_succ_h[hyp] = cand_has_next_i;
+        succ_h[hyp]     = cand_link_i;
+      end else if (step_succ_take) begin
+        has_succ_h[hyp] = succ_has_next_i;
+        succ_h[hyp]     = succ_link_i;
+      end else if (step_arrive_take || !active_q) begin
+        has_succ_h[hyp] = arrive_has_next_i;
+        succ_h[hyp]     = arrive_link_i;
+      end
+      if (step_link_new && (step_cand_take ? tail_is_cand : step_succ_take ? tail_is_succ :
+                       step_arrive_take ? tail_is_arrival : tail_is_cur)) begin
+        has_succ_h[hyp] = 1'b1;
+        succ_h[hyp]     = alloc_slot_i;
+      end
+    end
+
+    assign start_h[hyp]       = step_start;
+    assign cur_valid_h[hyp]   = step_cur_valid;
+    assign bypass_h[hyp]      = step_bypass_now;
+    assign ram_read_h[hyp]    = step_ram_read;
+    assign emit_h[hyp]        = step_emit;
+    assign finish_h[hyp]      = step_finish;
+    assign cand_take_h[hyp]   = step_cand_take;
+    assign succ_take_h[hyp]   = step_succ_take;
+    assign arrive_take_h[hyp] = step_arrive_take;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q   <= 1'b0;
+      slot_q     <= '0;
+      visit_q    <= '0;
+      need_q     <= 1'b0;
+      has_succ_q <= 1'b0;
+      succ_q     <= '0;
+    end else begin
+      active_q   <= arrive_i ? active_h[1] : active_h[0];
+      slot_q     <= arrive_i ? slot_h[1] : slot_h[0];
+      visit_q    <= arrive_i ? visit_h[1] : visit_h[0];
+      need_q     <= arrive_i ? need_h[1] : need_h[0];
+      has_succ_q <= arrive_i ? has_succ_h[1] : has_succ_h[0];
+      succ_q     <= arrive_i ? succ_h[1] : succ_h[0];
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  logic start;
+  logic cur_valid;
+  logic bypass_now;
+  logic ram_read;
+  logic emit;
+  logic finish;
+  logic cand_take;
+  logic succ_take;
+  logic arrive_take;
+
+  assign start         = arrive_i ? start_h[1] : start_h[0];
+  assign cur_valid     = arrive_i ? cur_valid_h[1] : cur_valid_h[0];
+  assign bypass_now    = arrive_i ? bypass_h[1] : bypass_h[0];
+  assign ram_read      = arrive_i ? ram_read_h[1] : ram_read_h[0];
+  assign emit          = arrive_i ? emit_h[1] : emit_h[0];
+  assign finish        = arrive_i ? finish_h[1] : finish_h[0];
+  assign cand_take     = arrive_i ? cand_take_h[1] : cand_take_h[0];
+  assign succ_take     = arrive_i ? succ_take_h[1] : succ_take_h[0];
+  assign arrive_take   = arrive_i ? arrive_take_h[1] : arrive_take_h[0];
+
+  assign succ_slot_o   = succ_q;
+  assign probe_slot_o  = data_slot;
+  assign probe_beat_o  = BeatBits'(cur_beat);
+
+  assign start_o       = start;
+  assign cand_take_o   = cand_take;
+  assign succ_take_o   = succ_take;
+  assign arrive_take_o = arrive_take;
+  assign finish_o      = finish;
+  assign cur_valid_o   = cur_valid;
+  assign active_o      = active_q;
+  assign has_succ_o    = has_succ_q;
+  assign cur_slot_o    = cur_slot;
+  assign cur_alias_o   = cur.alias_visit;
+  assign cur_source_o  = cur.source[SlotBits-1:0];
+  assign cur_id_o      = cur.id;
+
+  assign emit_o        = emit;
+  assign bypass_o      = bypass_now;
+  assign ram_read_o    = ram_read;
+  assign beat_fixed_o  = cur.fixed;
+  assign beat_last_o   = cur.last && beat_end;
+  assign beat_end_o    = beat_end && !cur.fixed && !cur.hold;
+  assign beat_id_o     = cur.id;
+  assign beat_stamp_o  = cur.stamp;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `PDC_ASSERT(
+      NotIdleWithArrival,
+      arrive_i && arrive_eligible_i && !cand_valid_i && (!active_q || finish) |-> start || cand_take || succ_take || arrive_take)
+  `PDC_COVER(StartAndBypass, start && bypass_now)
+  `PDC_COVER(AliasVisit, finish && cur.alias_visit)
+  `PDC_COVER(BypassMidVisit, active_q && bypass_now)
+  `PDC_COVER(ReuseBeat, emit && !cur_need && !cur.fixed)
+  `PDC_COVER(BankConflict, cur_valid && cur_need && probe_arrived_i && arrive_i && same_bank)
+  `PDC_COVER(SuccessorTaken, succ_take)
+  `PDC_COVER(SuccessorTakenOnArrival, succ_take && arrive_i && succ_match && !succ_started_i)
+  `PDC_COVER(ArrivalTakenAtFinish, arrive_take)
+  `PDC_COVER(StartBehindQueue, start && !bypass_now)
+  `PDC_COVER(StartAheadOfCandidate, start && cand_valid_i)
+
+endmodule

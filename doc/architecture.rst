@@ -172,21 +172,40 @@ empty and every merge slot is free. Both are registered.
 -------------------------------------
 
 A READ chosen in clock k pushes its tag into the in-flight FIFO of
-``pdc_dfi`` in clock k + 1. The scheduler issues a READ only while
-``rd_fifo_ready_i`` is set, which promises room for it.
+``pdc_dfi_rd`` in clock k + 1. The scheduler issues a READ only while
+``rd_fifo_ready_i`` is set. Ready is registered and leaves room for three more
+READs, so the push may also come one clock later without an overflow.
 
 The PHY returns each burst as two beats, each beat with both phases valid,
-in READ order and possibly with idle clocks between beats. A beat on the DFI
-in clock c sits in the capture register in clock c + 1 and is presented to the
-datapath with the head tag and its beat index. The tag is popped after beat 1.
-A beat with no tag in the FIFO is discarded and pulses ``unexpected_rd_o``.
+in READ order and possibly with idle clocks between beats. A beat is passed on
+in the clock in which it is on the DFI, with the head tag and its beat index,
+and no capture register sits in between. The tag is popped with beat 1. A beat
+with no tag in the FIFO is discarded, and ``unexpected_rd_o`` pulses in the
+next clock.
 
-With read DBI off, the datapath routes a captured beat to its port in the
-same clock (``rbuf_wr_*``). With read DBI on, it decodes and registers first,
-which adds one clock. A port may drive the beat on R in the clock it arrives,
-so the last beat reaches RVALID one clock after its DFI valid, or two with
-read DBI. A merge READ's beats go into the merge slot, and
-``merge_filled_o`` pulses after beat 1 is stored.
+With read DBI off, the datapath routes the beat to its port in the same clock
+(``rbuf_wr_*``) and the port loads it into its R register. With read DBI on,
+the datapath decodes and registers the beat first, which adds one clock. The
+clocks of a beat that finds R idle are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Read DBI off
+     - Read DBI on
+   * - Beat valid on the DFI
+     - c
+     - c
+   * - Beat on ``rbuf_wr_*`` at the port
+     - c
+     - c + 1
+   * - RVALID
+     - c + 1
+     - c + 2
+
+A merge READ's beats go into the merge slot, and ``merge_filled_o`` pulses in
+the clock after beat 1 is stored.
 
 3.7 sched, dfi and datapath for writes
 --------------------------------------
@@ -240,8 +259,35 @@ only a record.
 W data fills write-buffer slots, one line each, and B is sent in AW order once
 every line of the burst is queued.
 
-Both buffers are one-port RAMs behind ``pdc_ram_1p``. The datapath side wins
-every conflict, because its timing is fixed by the DRAM.
+The read side is built from the units below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Contents
+   * - ``pdc_axi_port_rd``
+     - AR handshake, line split, slot choice, line requests and the real-time
+       line limit
+   * - ``pdc_axi_port_rd_table``
+     - one ``rd_record_t`` per slot, per-ID links, arrival bits, choice of the
+       next waiting visit, slot release
+   * - ``pdc_axi_port_rd_seq``
+     - the visit on R, beat by beat, and the source of each beat
+   * - ``pdc_axi_port_rd_out``
+     - two-entry R queue and the R register
+
+Every R output is driven from the R register. The arrival bit of a beat comes
+from the DFI read-valid input late in the clock, so the sequencer computes its
+events and next state for both values of the bit and selects with it at the
+end, and the record table uses the events only to gate slot masks decoded
+early. A beat that finds the queue empty is loaded into the R register in its
+arrival clock. A beat read from the buffer is loaded one clock after the read,
+so a visit served from the buffer still streams one beat per clock.
+
+Both buffers are one-port RAMs behind ``pdc_ram_1p``, in two banks by beat
+parity (``pdc_axi_port_buffer``). The datapath side wins every conflict,
+because its timing is fixed by the DRAM.
 
 4.2 Address map
 ---------------

@@ -22,8 +22,7 @@ package pdc_axi_port_pkg;
     logic                       last;
   } visit_t;
 
-  // Read visit held per read-buffer slot. An alias visit reads its beats
-  // from the slot named by source.
+  // Read visit as walked by the beat sequencer
   typedef struct packed {
     logic [LineOffsetWidth-1:0] offset;
     logic [7:0]                 count;
@@ -33,9 +32,15 @@ package pdc_axi_port_pkg;
     logic                       fixed;
     logic                       hold;
     logic                       alias_visit;
-    logic [SlotWidth-1:0]       source;
-    logic [IdWidthMax-1:0]      id;
-    logic [StampWidth-1:0]      stamp;
+  } rd_visit_t;
+
+  // Record held per read-buffer slot. An alias visit reads its beats from
+  // the slot named by source.
+  typedef struct packed {
+    rd_visit_t             visit;
+    logic [SlotWidth-1:0]  source;
+    logic [IdWidthMax-1:0] id;
+    logic [StampWidth-1:0] stamp;
   } rd_record_t;
 
 endpackage

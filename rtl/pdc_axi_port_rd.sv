@@ -162,14 +162,14 @@ module pdc_axi_port_rd
 
   always_comb begin
     visit_record                      = '0;
-    visit_record.offset               = visit.offset;
-    visit_record.count                = visit.count;
-    visit_record.size                 = visit.size;
-    visit_record.wrap                 = visit.wrap;
-    visit_record.last                 = visit.last;
-    visit_record.fixed                = visit.fixed;
-    visit_record.hold                 = visit_hold;
-    visit_record.alias_visit          = visit_revisit;
+    visit_record.visit.offset         = visit.offset;
+    visit_record.visit.count          = visit.count;
+    visit_record.visit.size           = visit.size;
+    visit_record.visit.wrap           = visit.wrap;
+    visit_record.visit.last           = visit.last;
+    visit_record.visit.fixed          = visit.fixed;
+    visit_record.visit.hold           = visit_hold;
+    visit_record.visit.alias_visit    = visit_revisit;
     visit_record.source[SlotBits-1:0] = hold_slot_q;
     visit_record.id                   = IdWidthMax'(visit_user[StampWidth+:ID_WIDTH]);
     visit_record.stamp                = visit_user[StampWidth-1:0];
@@ -179,41 +179,42 @@ module pdc_axi_port_rd
   // Record table and beat sequencer
   // ===========================================================================
 
-  logic                        arrive;
-  logic       [  SlotBits-1:0] arrive_slot;
-  logic       [  BeatBits-1:0] arrive_beat;
-  logic                        arrive_eligible;
-  rd_record_t                  arrive_record;
-  logic                        arrive_has_next;
-  logic       [  SlotBits-1:0] arrive_link;
-  logic                        cand_valid;
-  logic       [  SlotBits-1:0] cand_slot;
-  rd_record_t                  cand_record;
-  logic                        cand_has_next;
-  logic       [  SlotBits-1:0] cand_link;
-  logic       [  SlotBits-1:0] succ_slot;
-  rd_record_t                  succ_record;
-  logic                        succ_started;
-  logic                        succ_has_next;
-  logic       [  SlotBits-1:0] succ_link;
-  logic       [  SlotBits-1:0] probe_slot;
-  logic       [  BeatBits-1:0] probe_beat;
-  logic                        probe_arrived;
-  logic                        link_pending;
-  logic                        tail_is_last;
-  logic       [  SlotBits-1:0] link_tail;
-  logic                        start;
-  logic                        cand_take;
-  logic                        succ_take;
-  logic                        arrive_take;
-  logic                        finish;
-  logic                        cur_valid;
-  logic                        active;
-  logic                        has_succ;
-  logic       [  SlotBits-1:0] cur_slot;
-  logic                        cur_alias;
-  logic       [  SlotBits-1:0] cur_source;
-  logic       [IdWidthMax-1:0] cur_id;
+  logic                       arrive;
+  logic      [  SlotBits-1:0] arrive_slot;
+  logic      [  BeatBits-1:0] arrive_beat;
+  logic                       arrive_eligible;
+  rd_visit_t                  arrive_visit;
+  logic                       arrive_has_next;
+  logic      [  SlotBits-1:0] arrive_link;
+  logic                       cand_valid;
+  logic      [  SlotBits-1:0] cand_slot;
+  rd_visit_t                  cand_visit;
+  logic                       cand_has_next;
+  logic      [  SlotBits-1:0] cand_link;
+  logic      [  SlotBits-1:0] succ_slot;
+  rd_visit_t                  succ_visit;
+  logic                       succ_started;
+  logic                       succ_has_next;
+  logic      [  SlotBits-1:0] succ_link;
+  logic      [  SlotBits-1:0] probe_slot;
+  logic      [  BeatBits-1:0] probe_beat;
+  logic                       probe_arrived;
+  logic                       link_pending;
+  logic                       tail_is_last;
+  logic      [  SlotBits-1:0] link_tail;
+  logic                       start;
+  logic                       cand_take;
+  logic                       succ_take;
+  logic                       arrive_take;
+  logic                       finish;
+  logic                       cur_valid;
+  logic                       active;
+  logic                       has_succ;
+  logic      [  SlotBits-1:0] cur_slot;
+  logic                       cur_alias;
+  logic      [  SlotBits-1:0] cur_source;
+  logic      [  ID_WIDTH-1:0] cur_id;
+  logic      [StampWidth-1:0] cur_stamp;
 
   assign arrive      = rbuf_wr_en_i;
   assign arrive_slot = rbuf_wr_slot_i[SlotBits-1:0];
@@ -237,16 +238,16 @@ module pdc_axi_port_rd
       .arrive_slot_i    (arrive_slot),
       .arrive_beat_i    (arrive_beat),
       .arrive_eligible_o(arrive_eligible),
-      .arrive_record_o  (arrive_record),
+      .arrive_visit_o   (arrive_visit),
       .arrive_has_next_o(arrive_has_next),
       .arrive_link_o    (arrive_link),
       .cand_valid_o     (cand_valid),
       .cand_slot_o      (cand_slot),
-      .cand_record_o    (cand_record),
+      .cand_visit_o     (cand_visit),
       .cand_has_next_o  (cand_has_next),
       .cand_link_o      (cand_link),
       .succ_slot_i      (succ_slot),
-      .succ_record_o    (succ_record),
+      .succ_visit_o     (succ_visit),
       .succ_started_o   (succ_started),
       .succ_has_next_o  (succ_has_next),
       .succ_link_o      (succ_link),
@@ -263,22 +264,21 @@ module pdc_axi_port_rd
       .active_i         (active),
       .has_succ_i       (has_succ),
       .cur_alias_i      (cur_alias),
-      .cur_source_i     (cur_source),
-      .cur_id_i         (cur_id),
+      .cur_source_o     (cur_source),
+      .cur_id_o         (cur_id),
+      .cur_stamp_o      (cur_stamp),
       .release_o        (slot_release),
       .release_slot_o   (release_slot)
   );
 
-  logic                  emit;
-  logic                  bypass;
-  logic                  ram_read;
-  logic                  beat_fixed;
-  logic                  beat_last;
-  logic                  beat_end;
-  logic [IdWidthMax-1:0] beat_id;
-  logic [StampWidth-1:0] beat_stamp;
-  logic                  out_empty;
-  logic                  out_room;
+  logic emit;
+  logic bypass;
+  logic ram_read;
+  logic beat_fixed;
+  logic beat_last;
+  logic beat_end;
+  logic out_empty;
+  logic out_room;
 
   pdc_axi_port_rd_seq #(
       .BUFFER_LINES(BUFFER_LINES),
@@ -291,16 +291,16 @@ module pdc_axi_port_rd
       .arrive_slot_i    (arrive_slot),
       .arrive_beat_i    (arrive_beat),
       .arrive_eligible_i(arrive_eligible),
-      .arrive_record_i  (arrive_record),
+      .arrive_visit_i   (arrive_visit),
       .arrive_has_next_i(arrive_has_next),
       .arrive_link_i    (arrive_link),
       .cand_valid_i     (cand_valid),
       .cand_slot_i      (cand_slot),
-      .cand_record_i    (cand_record),
+      .cand_visit_i     (cand_visit),
       .cand_has_next_i  (cand_has_next),
       .cand_link_i      (cand_link),
       .succ_slot_o      (succ_slot),
-      .succ_record_i    (succ_record),
+      .succ_visit_i     (succ_visit),
       .succ_started_i   (succ_started),
       .succ_has_next_i  (succ_has_next),
       .succ_link_i      (succ_link),
@@ -321,8 +321,7 @@ module pdc_axi_port_rd
       .has_succ_o       (has_succ),
       .cur_slot_o       (cur_slot),
       .cur_alias_o      (cur_alias),
-      .cur_source_o     (cur_source),
-      .cur_id_o         (cur_id),
+      .cur_source_i     (cur_source),
       .out_empty_i      (out_empty),
       .out_room_i       (out_room),
       .emit_o           (emit),
@@ -330,9 +329,7 @@ module pdc_axi_port_rd
       .ram_read_o       (ram_read),
       .beat_fixed_o     (beat_fixed),
       .beat_last_o      (beat_last),
-      .beat_end_o       (beat_end),
-      .beat_id_o        (beat_id),
-      .beat_stamp_o     (beat_stamp)
+      .beat_end_o       (beat_end)
   );
 
   // ===========================================================================
@@ -371,8 +368,8 @@ module pdc_axi_port_rd
       .fixed_i      (beat_fixed),
       .last_i       (beat_last),
       .end_i        (beat_end),
-      .id_i         (beat_id),
-      .stamp_i      (beat_stamp),
+      .id_i         (cur_id),
+      .stamp_i      (cur_stamp),
       .empty_o      (out_empty),
       .room_o       (out_room),
       .arrive_data_i(rbuf_wr_data_i),

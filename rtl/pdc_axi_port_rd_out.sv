@@ -18,7 +18,7 @@ module pdc_axi_port_rd_out
     input  logic                  fixed_i,
     input  logic                  last_i,
     input  logic                  end_i,
-    input  logic [IdWidthMax-1:0] id_i,
+    input  logic [  ID_WIDTH-1:0] id_i,
     input  logic [StampWidth-1:0] stamp_i,
     output logic                  empty_o,
     output logic                  room_o,
@@ -112,7 +112,7 @@ module pdc_axi_port_rd_out
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      out_id_q[out_tail_q]    <= ID_WIDTH'(id_i);
+      out_id_q[out_tail_q]    <= id_i;
       out_stamp_q[out_tail_q] <= stamp_i;
       if (fixed_i) begin
         out_data_q[out_tail_q] <= '0;
@@ -144,7 +144,7 @@ module pdc_axi_port_rd_out
   always_comb begin
     if (out_count_q == '0) begin
       next_valid = bypass_i;
-      next_id    = ID_WIDTH'(id_i);
+      next_id    = id_i;
       next_data  = arrive_data_i;
       next_err   = 1'b0;
       next_last  = last_i;
@@ -205,9 +205,6 @@ module pdc_axi_port_rd_out
   // ===========================================================================
   // Assertions
   // ===========================================================================
-
-  logic unused_id;
-  assign unused_id = ^id_i;
 
   `PDC_ASSERT(OutCountInRange, 32'(out_count_q) <= OutDepth)
   `PDC_ASSERT(EmitWithRoom, emit_i && !bypass_i |-> room_o)

@@ -21,53 +21,50 @@ module pdc_axi_port_rd_seq
     input logic [BeatBits-1:0] arrive_beat_i,
 
     // Record table
-    input  logic                      arrive_eligible_i,
-    input  rd_record_t                arrive_record_i,
-    input  logic                      arrive_has_next_i,
-    input  logic       [SlotBits-1:0] arrive_link_i,
-    input  logic                      cand_valid_i,
-    input  logic       [SlotBits-1:0] cand_slot_i,
-    input  rd_record_t                cand_record_i,
-    input  logic                      cand_has_next_i,
-    input  logic       [SlotBits-1:0] cand_link_i,
-    output logic       [SlotBits-1:0] succ_slot_o,
-    input  rd_record_t                succ_record_i,
-    input  logic                      succ_started_i,
-    input  logic                      succ_has_next_i,
-    input  logic       [SlotBits-1:0] succ_link_i,
-    output logic       [SlotBits-1:0] probe_slot_o,
-    output logic       [BeatBits-1:0] probe_beat_o,
-    input  logic                      probe_arrived_i,
-    input  logic                      link_pending_i,
-    input  logic                      tail_is_last_i,
-    input  logic       [SlotBits-1:0] link_tail_i,
-    input  logic       [SlotBits-1:0] alloc_slot_i,
+    input  logic                     arrive_eligible_i,
+    input  rd_visit_t                arrive_visit_i,
+    input  logic                     arrive_has_next_i,
+    input  logic      [SlotBits-1:0] arrive_link_i,
+    input  logic                     cand_valid_i,
+    input  logic      [SlotBits-1:0] cand_slot_i,
+    input  rd_visit_t                cand_visit_i,
+    input  logic                     cand_has_next_i,
+    input  logic      [SlotBits-1:0] cand_link_i,
+    output logic      [SlotBits-1:0] succ_slot_o,
+    input  rd_visit_t                succ_visit_i,
+    input  logic                     succ_started_i,
+    input  logic                     succ_has_next_i,
+    input  logic      [SlotBits-1:0] succ_link_i,
+    output logic      [SlotBits-1:0] probe_slot_o,
+    output logic      [BeatBits-1:0] probe_beat_o,
+    input  logic                     probe_arrived_i,
+    input  logic                     link_pending_i,
+    input  logic                     tail_is_last_i,
+    input  logic      [SlotBits-1:0] link_tail_i,
+    input  logic      [SlotBits-1:0] alloc_slot_i,
 
-    // Events to the record table
-    output logic                  start_o,
-    output logic                  cand_take_o,
-    output logic                  succ_take_o,
-    output logic                  arrive_take_o,
-    output logic                  finish_o,
-    output logic                  cur_valid_o,
-    output logic                  active_o,
-    output logic                  has_succ_o,
-    output logic [  SlotBits-1:0] cur_slot_o,
-    output logic                  cur_alias_o,
-    output logic [  SlotBits-1:0] cur_source_o,
-    output logic [IdWidthMax-1:0] cur_id_o,
+    // Current visit and events to the record table
+    output logic                start_o,
+    output logic                cand_take_o,
+    output logic                succ_take_o,
+    output logic                arrive_take_o,
+    output logic                finish_o,
+    output logic                cur_valid_o,
+    output logic                active_o,
+    output logic                has_succ_o,
+    output logic [SlotBits-1:0] cur_slot_o,
+    input  logic [SlotBits-1:0] cur_source_i,
+    output logic                cur_alias_o,
 
     // Beats to the R output stage
-    input  logic                  out_empty_i,
-    input  logic                  out_room_i,
-    output logic                  emit_o,
-    output logic                  bypass_o,
-    output logic                  ram_read_o,
-    output logic                  beat_fixed_o,
-    output logic                  beat_last_o,
-    output logic                  beat_end_o,
-    output logic [IdWidthMax-1:0] beat_id_o,
-    output logic [StampWidth-1:0] beat_stamp_o
+    input  logic out_empty_i,
+    input  logic out_room_i,
+    output logic emit_o,
+    output logic bypass_o,
+    output logic ram_read_o,
+    output logic beat_fixed_o,
+    output logic beat_last_o,
+    output logic beat_end_o
 );
 
   `include "pdc_assert.svh"
@@ -83,18 +80,18 @@ module pdc_axi_port_rd_seq
   // the beat reaches the R register in its arrival clock. A waiting
   // candidate yields to it only when the R queue is empty, because otherwise
   // R is busy anyway.
-  logic                      active_q;
-  logic       [SlotBits-1:0] slot_q;
-  rd_record_t                visit_q;
-  logic                      need_q;
-  logic                      has_succ_q;
-  logic       [SlotBits-1:0] succ_q;
+  logic                     active_q;
+  logic      [SlotBits-1:0] slot_q;
+  rd_visit_t                visit_q;
+  logic                     need_q;
+  logic                     has_succ_q;
+  logic      [SlotBits-1:0] succ_q;
 
-  logic       [SlotBits-1:0] cur_slot;
-  rd_record_t                cur;
-  logic                      cur_need;
-  beat_t                     cur_beat;
-  logic       [SlotBits-1:0] data_slot;
+  logic      [SlotBits-1:0] cur_slot;
+  rd_visit_t                cur;
+  logic                     cur_need;
+  beat_t                    cur_beat;
+  logic      [SlotBits-1:0] data_slot;
 
   always_comb begin
     if (active_q) begin
@@ -102,39 +99,37 @@ module pdc_axi_port_rd_seq
       cur      = visit_q;
       cur_need = need_q;
     end else begin
-      cur_slot                 = arrive_slot_i;
-      cur                      = arrive_record_i;
-      cur.fixed                = 1'b0;
-      cur.alias_visit          = 1'b0;
-      cur.source               = '0;
-      cur.source[SlotBits-1:0] = arrive_slot_i;
-      cur_need                 = 1'b1;
+      cur_slot        = arrive_slot_i;
+      cur             = arrive_visit_i;
+      cur.fixed       = 1'b0;
+      cur.alias_visit = 1'b0;
+      cur_need        = 1'b1;
     end
   end
 
   assign cur_beat  = cur.offset[LineOffsetWidth-1:LaneBits];
-  assign data_slot = cur.alias_visit ? cur.source[SlotBits-1:0] : cur_slot;
+  assign data_slot = cur.alias_visit ? cur_source_i : cur_slot;
 
   // ===========================================================================
   // Terms that do not depend on the arrival
   // ===========================================================================
 
-  logic                             arrive_match;
-  logic                             same_bank;
-  logic                             succ_match;
-  logic                             beat_end;
-  logic       [LineOffsetWidth-1:0] next_offset;
-  logic                             next_need;
-  rd_record_t                       advanced;
-  logic                             tail_is_cand;
-  logic                             tail_is_succ;
-  logic                             tail_is_arrival;
-  logic                             tail_is_cur;
+  logic                            arrive_match;
+  logic                            same_bank;
+  logic                            succ_match;
+  logic                            beat_end;
+  logic      [LineOffsetWidth-1:0] next_offset;
+  logic                            next_need;
+  rd_visit_t                       advanced;
+  logic                            tail_is_cand;
+  logic                            tail_is_succ;
+  logic                            tail_is_arrival;
+  logic                            tail_is_cur;
 
   assign arrive_match = (arrive_slot_i == data_slot) && (beat_t'(arrive_beat_i) == cur_beat);
   assign same_bank = arrive_beat_i[0] == cur_beat[0];
   assign succ_match   = (arrive_slot_i == succ_q) &&
-      (succ_record_i.offset[LineOffsetWidth-1:LaneBits] == beat_t'(arrive_beat_i));
+      (succ_visit_i.offset[LineOffsetWidth-1:LaneBits] == beat_t'(arrive_beat_i));
   assign beat_end = cur.count == '0;
 
   assign next_offset = (cur.offset & ~cur.wrap) |
@@ -161,21 +156,21 @@ module pdc_axi_port_rd_seq
   // The arrival bit comes from the DFI read-valid input late in the clock.
   // Every event and next state is computed for both of its values, and the
   // bit selects between them at the end.
-  logic                      start_h      [2];
-  logic                      cur_valid_h  [2];
-  logic                      bypass_h     [2];
-  logic                      ram_read_h   [2];
-  logic                      emit_h       [2];
-  logic                      finish_h     [2];
-  logic                      cand_take_h  [2];
-  logic                      succ_take_h  [2];
-  logic                      arrive_take_h[2];
-  logic                      active_h     [2];
-  logic       [SlotBits-1:0] slot_h       [2];
-  rd_record_t                visit_h      [2];
-  logic                      need_h       [2];
-  logic                      has_succ_h   [2];
-  logic       [SlotBits-1:0] succ_h       [2];
+  logic                     start_h      [2];
+  logic                     cur_valid_h  [2];
+  logic                     bypass_h     [2];
+  logic                     ram_read_h   [2];
+  logic                     emit_h       [2];
+  logic                     finish_h     [2];
+  logic                     cand_take_h  [2];
+  logic                     succ_take_h  [2];
+  logic                     arrive_take_h[2];
+  logic                     active_h     [2];
+  logic      [SlotBits-1:0] slot_h       [2];
+  rd_visit_t                visit_h      [2];
+  logic                     need_h       [2];
+  logic                     has_succ_h   [2];
+  logic      [SlotBits-1:0] succ_h       [2];
 
   for (genvar hyp = 0; hyp < 2; hyp++) begin : g_step
     localparam logic Arrive = (hyp == 1);
@@ -222,17 +217,17 @@ module pdc_axi_port_rd_seq
       if (step_cand_take) begin
         active_h[hyp] = 1'b1;
         slot_h[hyp]   = cand_slot_i;
-        visit_h[hyp]  = cand_record_i;
+        visit_h[hyp]  = cand_visit_i;
         need_h[hyp]   = 1'b1;
       end else if (step_succ_take) begin
         active_h[hyp] = 1'b1;
         slot_h[hyp]   = succ_q;
-        visit_h[hyp]  = succ_record_i;
+        visit_h[hyp]  = succ_visit_i;
         need_h[hyp]   = 1'b1;
       end else if (step_arrive_take) begin
         active_h[hyp] = 1'b1;
         slot_h[hyp]   = arrive_slot_i;
-        visit_h[hyp]  = arrive_record_i;
+        visit_h[hyp]  = arrive_visit_i;
         need_h[hyp]   = 1'b1;
       end else if (step_finish) begin
         active_h[hyp] = 1'b0;
@@ -337,8 +332,6 @@ module pdc_axi_port_rd_seq
   assign has_succ_o    = has_succ_q;
   assign cur_slot_o    = cur_slot;
   assign cur_alias_o   = cur.alias_visit;
-  assign cur_source_o  = cur.source[SlotBits-1:0];
-  assign cur_id_o      = cur.id;
 
   assign emit_o        = emit;
   assign bypass_o      = bypass_now;
@@ -346,8 +339,6 @@ module pdc_axi_port_rd_seq
   assign beat_fixed_o  = cur.fixed;
   assign beat_last_o   = cur.last && beat_end;
   assign beat_end_o    = beat_end && !cur.fixed && !cur.hold;
-  assign beat_id_o     = cur.id;
-  assign beat_stamp_o  = cur.stamp;
 
   // ===========================================================================
   // Assertions

@@ -25,27 +25,27 @@ module pdc_axi_port_rd_table
     output logic       [SlotBits-1:0] link_tail_o,
 
     // Arriving beat, its slot and beat known early
-    input  logic                      arrive_i,
-    input  logic       [SlotBits-1:0] arrive_slot_i,
-    input  logic       [BeatBits-1:0] arrive_beat_i,
-    output logic                      arrive_eligible_o,
-    output rd_record_t                arrive_record_o,
-    output logic                      arrive_has_next_o,
-    output logic       [SlotBits-1:0] arrive_link_o,
+    input  logic                     arrive_i,
+    input  logic      [SlotBits-1:0] arrive_slot_i,
+    input  logic      [BeatBits-1:0] arrive_beat_i,
+    output logic                     arrive_eligible_o,
+    output rd_visit_t                arrive_visit_o,
+    output logic                     arrive_has_next_o,
+    output logic      [SlotBits-1:0] arrive_link_o,
 
     // Waiting visit whose first beat is in
-    output logic                      cand_valid_o,
-    output logic       [SlotBits-1:0] cand_slot_o,
-    output rd_record_t                cand_record_o,
-    output logic                      cand_has_next_o,
-    output logic       [SlotBits-1:0] cand_link_o,
+    output logic                     cand_valid_o,
+    output logic      [SlotBits-1:0] cand_slot_o,
+    output rd_visit_t                cand_visit_o,
+    output logic                     cand_has_next_o,
+    output logic      [SlotBits-1:0] cand_link_o,
 
     // Successor of the visit held by the sequencer
-    input  logic       [SlotBits-1:0] succ_slot_i,
-    output rd_record_t                succ_record_o,
-    output logic                      succ_started_o,
-    output logic                      succ_has_next_o,
-    output logic       [SlotBits-1:0] succ_link_o,
+    input  logic      [SlotBits-1:0] succ_slot_i,
+    output rd_visit_t                succ_visit_o,
+    output logic                     succ_started_o,
+    output logic                     succ_has_next_o,
+    output logic      [SlotBits-1:0] succ_link_o,
 
     // Beat probe of the current visit
     input  logic [SlotBits-1:0] probe_slot_i,
@@ -53,18 +53,21 @@ module pdc_axi_port_rd_table
     output logic                probe_arrived_o,
 
     // Sequencer events
-    input logic                  start_i,
-    input logic                  cand_take_i,
-    input logic                  succ_take_i,
-    input logic                  arrive_take_i,
-    input logic                  finish_i,
-    input logic [  SlotBits-1:0] cur_slot_i,
-    input logic                  cur_valid_i,
-    input logic                  active_i,
-    input logic                  has_succ_i,
-    input logic                  cur_alias_i,
-    input logic [  SlotBits-1:0] cur_source_i,
-    input logic [IdWidthMax-1:0] cur_id_i,
+    input logic                start_i,
+    input logic                cand_take_i,
+    input logic                succ_take_i,
+    input logic                arrive_take_i,
+    input logic                finish_i,
+    input logic [SlotBits-1:0] cur_slot_i,
+    input logic                cur_valid_i,
+    input logic                active_i,
+    input logic                has_succ_i,
+    input logic                cur_alias_i,
+
+    // Owner of the current visit
+    output logic [  SlotBits-1:0] cur_source_o,
+    output logic [  ID_WIDTH-1:0] cur_id_o,
+    output logic [StampWidth-1:0] cur_stamp_o,
 
     // Slot release
     output logic                release_o,
@@ -115,14 +118,14 @@ module pdc_axi_port_rd_table
 
   assign visit_ready = alloc_i;
   assign visit_id    = alloc_record_i.id[ID_WIDTH-1:0];
-  assign cur_id      = cur_id_i[ID_WIDTH-1:0];
+  assign cur_id      = records_q[cur_slot_i].id[ID_WIDTH-1:0];
   assign finish      = finish_i;
 
   // A visit is started once its first beat is in, or at once when it carries
   // no data of its own
   always_comb begin
     for (int unsigned slot = 0; slot < BUFFER_LINES; slot++) begin
-      started[slot] = first_arrived_q[slot] || records_q[slot].fixed || records_q[slot].alias_visit;
+      started[slot] = first_arrived_q[slot] || records_q[slot].visit.fixed || records_q[slot].visit.alias_visit;
     end
   end
 
@@ -130,18 +133,24 @@ module pdc_axi_port_rd_table
   // Lookups
   // ===========================================================================
 
-  assign arrive_record_o = records_q[arrive_slot_i];
-  assign arrive_eligible_o = eligible_q[arrive_slot_i] && !records_q[arrive_slot_i].fixed &&
-      (records_q[arrive_slot_i].offset[LineOffsetWidth-1:LaneBits] == first_beat_t'(arrive_beat_i));
+  assign arrive_visit_o = records_q[arrive_slot_i].visit;
+  assign arrive_eligible_o = eligible_q[arrive_slot_i] && !arrive_visit_o.fixed &&
+      (arrive_visit_o.offset[LineOffsetWidth-1:LaneBits] == first_beat_t'(arrive_beat_i));
   assign arrive_has_next_o = has_next_q[arrive_slot_i];
   assign arrive_link_o = link_q[arrive_slot_i];
 
-  assign succ_record_o = records_q[succ_slot_i];
+  assign succ_visit_o = records_q[succ_slot_i].visit;
   assign succ_started_o = started[succ_slot_i];
   assign succ_has_next_o = has_next_q[succ_slot_i];
   assign succ_link_o = link_q[succ_slot_i];
 
   assign probe_arrived_o = arrived_q[probe_slot_i][probe_beat_i];
+
+  // The owner fields are read once, for the current visit, rather than with
+  // every record the sequencer may load.
+  assign cur_source_o = records_q[cur_slot_i].source[SlotBits-1:0];
+  assign cur_id_o = cur_id;
+  assign cur_stamp_o = records_q[cur_slot_i].stamp;
 
   assign link_tail_o = id_tail_q[visit_id];
   assign link_pending_o = visit_ready && id_busy_q[visit_id];
@@ -193,7 +202,7 @@ module pdc_axi_port_rd_table
 
   assign cand_valid_o    = cand_valid_q;
   assign cand_slot_o     = cand_slot_q;
-  assign cand_record_o   = records_q[cand_slot_q];
+  assign cand_visit_o    = records_q[cand_slot_q].visit;
   assign cand_has_next_o = has_next_q[cand_slot_q];
   assign cand_link_o     = link_q[cand_slot_q];
 
@@ -234,7 +243,7 @@ module pdc_axi_port_rd_table
   always_comb begin
     for (int unsigned slot = 0; slot < BUFFER_LINES; slot++) begin
       complete[slot] = busy_q[slot] && drained_q[slot] && !pinned_q[slot] &&
-          ((&arrived_q[slot]) || records_q[slot].fixed || records_q[slot].alias_visit);
+          ((&arrived_q[slot]) || records_q[slot].visit.fixed || records_q[slot].visit.alias_visit);
     end
   end
 
@@ -252,16 +261,25 @@ module pdc_axi_port_rd_table
   logic [BUFFER_LINES-1:0] take_mask;
   logic [BUFFER_LINES-1:0] join_mask;
 
-  always_comb begin
-    for (int unsigned slot = 0; slot < BUFFER_LINES; slot++) begin
-      take_mask[slot] = ((start_i || arrive_take_i) && (arrive_slot_i == SlotBits'(slot))) ||
-          (cand_take_i && (cand_slot_q == SlotBits'(slot))) ||
-          (succ_take_i && (succ_slot_i == SlotBits'(slot)));
-      join_mask[slot] = (finish && has_next_q[cur_slot_i] && !succ_take_i &&
-                         (link_q[cur_slot_i] == SlotBits'(slot))) ||
-          (visit_ready && !link_new && (alloc_slot_i == SlotBits'(slot)));
-    end
-  end
+  function automatic logic [BUFFER_LINES-1:0] slot_bit(input logic [SlotBits-1:0] slot);
+    logic [BUFFER_LINES-1:0] bits;
+    bits       = '0;
+    bits[slot] = 1'b1;
+    return bits;
+  endfunction
+
+  assign take_mask = ({BUFFER_LINES{start_i || arrive_take_i}} & slot_bit(
+      arrive_slot_i
+  )) | ({BUFFER_LINES{cand_take_i}} & slot_bit(
+      cand_slot_q
+  )) | ({BUFFER_LINES{succ_take_i}} & slot_bit(
+      succ_slot_i
+  ));
+  assign join_mask = ({BUFFER_LINES{finish && has_next_q[cur_slot_i] && !succ_take_i}} & slot_bit(
+      link_q[cur_slot_i]
+  )) | ({BUFFER_LINES{visit_ready && !link_new}} & slot_bit(
+      alloc_slot_i
+  ));
 
   assign eligible_d = (eligible_q & ~take_mask) | join_mask;
 
@@ -279,7 +297,7 @@ module pdc_axi_port_rd_table
     // Arrival
     if (arrive_i) begin
       arrived_d[arrive_slot_i][arrive_beat_i] = 1'b1;
-      if (records_q[arrive_slot_i].offset[LineOffsetWidth-1:LaneBits] == first_beat_t'(arrive_beat_i)) begin
+      if (arrive_visit_o.offset[LineOffsetWidth-1:LaneBits] == first_beat_t'(arrive_beat_i)) begin
         first_arrived_d[arrive_slot_i] = 1'b1;
       end
     end
@@ -292,7 +310,7 @@ module pdc_axi_port_rd_table
     if (finish) begin
       drained_d[cur_slot_i] = 1'b1;
       if (cur_alias_i) begin
-        pinned_d[cur_source_i[SlotBits-1:0]] = 1'b0;
+        pinned_d[cur_source_o] = 1'b0;
       end
       if (!has_next_q[cur_slot_i]) begin
         id_busy_d[cur_id] = 1'b0;
@@ -305,7 +323,7 @@ module pdc_axi_port_rd_table
       has_next_d[alloc_slot_i]      = 1'b0;
       first_arrived_d[alloc_slot_i] = 1'b0;
       arrived_d[alloc_slot_i]       = '0;
-      pinned_d[alloc_slot_i]        = alloc_record_i.hold;
+      pinned_d[alloc_slot_i]        = alloc_record_i.visit.hold;
       if (link_new) begin
         link_d[id_tail_q[visit_id]]     = alloc_slot_i;
         has_next_d[id_tail_q[visit_id]] = 1'b1;
@@ -357,19 +375,18 @@ module pdc_axi_port_rd_table
   // ===========================================================================
 
   logic unused_check;
-  assign unused_check = ^{cur_valid_i, active_i, has_succ_i, cur_id_i};
+  assign unused_check = ^{cur_valid_i, active_i, has_succ_i};
 
   `PDC_ASSERT(ArriveOnlyBusySlot, arrive_i |-> busy_q[arrive_slot_i])
-  `PDC_ASSERT(ArriveNotFixed, arrive_i |-> !records_q[arrive_slot_i].fixed)
-  `PDC_ASSERT(ArriveNotAlias, arrive_i |-> !records_q[arrive_slot_i].alias_visit)
+  `PDC_ASSERT(ArriveNotFixed, arrive_i |-> !arrive_visit_o.fixed)
+  `PDC_ASSERT(ArriveNotAlias, arrive_i |-> !arrive_visit_o.alias_visit)
   `PDC_ASSERT(ArriveOnce, arrive_i |-> !arrived_q[arrive_slot_i][arrive_beat_i])
   `PDC_ASSERT(DrainedNotEligible, (drained_q & eligible_q) == '0)
   `PDC_ASSERT(CandidateEligible, cand_valid_q |-> eligible_q[cand_slot_q] && busy_q[cand_slot_q])
   `PDC_ASSERT(EligibleBusy, (eligible_q & ~busy_q) == '0)
   `PDC_ASSERT(PinnedBusy, (pinned_q & ~busy_q) == '0)
   `PDC_ASSERT(CurrentBusy, cur_valid_i |-> busy_q[cur_slot_i] && !drained_q[cur_slot_i])
-  `PDC_ASSERT(AliasSourcePinned,
-              cur_valid_i && cur_alias_i |-> pinned_q[cur_source_i[SlotBits-1:0]])
+  `PDC_ASSERT(AliasSourcePinned, cur_valid_i && cur_alias_i |-> pinned_q[cur_source_o])
   `PDC_ASSERT(SuccessorKnown, active_i |-> has_succ_i == has_next_q[cur_slot_i])
   `PDC_ASSERT(SuccessorTracked, active_i && has_succ_i |-> succ_slot_i == link_q[cur_slot_i])
   `PDC_ASSERT(SequencerNotEligible, active_i |-> !eligible_q[cur_slot_i])

@@ -335,7 +335,12 @@ module pdc_axi_port_wr
   // Strobes, one flop per byte of every slot
   // ===========================================================================
 
-  logic [StrbWidth-1:0] strb_q[BUFFER_LINES][BeatsPerLine];
+  // Each entry ORs in its own strobes, so no read of the addressed entry
+  // sits in front of the write.
+  logic [StrbWidth-1:0] strb_q     [BUFFER_LINES][BeatsPerLine];
+  logic                 strb_write;
+
+  assign strb_write = w_fire && !v_fixed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -345,13 +350,15 @@ module pdc_axi_port_wr
         end
       end
     end else begin
-      if (slot_take) begin
+      for (int unsigned slot = 0; slot < BUFFER_LINES; slot++) begin
         for (int unsigned beat = 0; beat < BeatsPerLine; beat++) begin
-          strb_q[pick_slot][beat] <= '0;
+          if (slot_take && (pick_slot == SlotBits'(slot))) begin
+            strb_q[slot][beat] <= '0;
+          end
+          if (strb_write && (v_slot_q == SlotBits'(slot)) && (v_beat == beat_t'(beat))) begin
+            strb_q[slot][beat] <= strb_q[slot][beat] | lane_strb;
+          end
         end
-      end
-      if (w_fire && !v_fixed_q) begin
-        strb_q[v_slot_q][v_beat] <= strb_q[v_slot_q][v_beat] | lane_strb;
       end
     end
   end

@@ -156,24 +156,24 @@ module pdc_axi_port_rd_seq
   // The arrival bit comes from the DFI read-valid input late in the clock.
   // Every event and next state is computed for both of its values, and the
   // bit selects between them at the end.
-  logic                     start_h      [2];
-  logic                     cur_valid_h  [2];
-  logic                     bypass_h     [2];
-  logic                     ram_read_h   [2];
-  logic                     emit_h       [2];
-  logic                     finish_h     [2];
-  logic                     cand_take_h  [2];
-  logic                     succ_take_h  [2];
-  logic                     arrive_take_h[2];
-  logic                     active_h     [2];
-  logic      [SlotBits-1:0] slot_h       [2];
-  rd_visit_t                visit_h      [2];
-  logic                     need_h       [2];
-  logic                     has_succ_h   [2];
-  logic      [SlotBits-1:0] succ_h       [2];
+  logic                     start_by_arrival      [2];
+  logic                     cur_valid_by_arrival  [2];
+  logic                     bypass_by_arrival     [2];
+  logic                     ram_read_by_arrival   [2];
+  logic                     emit_by_arrival       [2];
+  logic                     finish_by_arrival     [2];
+  logic                     cand_take_by_arrival  [2];
+  logic                     succ_take_by_arrival  [2];
+  logic                     arrive_take_by_arrival[2];
+  logic                     active_by_arrival     [2];
+  logic      [SlotBits-1:0] slot_by_arrival       [2];
+  rd_visit_t                visit_by_arrival      [2];
+  logic                     need_by_arrival       [2];
+  logic                     has_succ_by_arrival   [2];
+  logic      [SlotBits-1:0] succ_by_arrival       [2];
 
-  for (genvar hyp = 0; hyp < 2; hyp++) begin : g_step
-    localparam logic Arrive = (hyp == 1);
+  for (genvar arrival = 0; arrival < 2; arrival++) begin : g_step
+    localparam logic Arrive = (arrival == 1);
 
     logic step_start;
     logic step_cur_valid;
@@ -186,6 +186,7 @@ module pdc_axi_port_rd_seq
     logic step_succ_take;
     logic step_arrive_take;
     logic step_link_new;
+    logic step_tail_is_next;
 
     // Beat step
     assign step_start = Arrive && !active_q && arrive_eligible_i && (!cand_valid_i || out_empty_i);
@@ -194,7 +195,8 @@ module pdc_axi_port_rd_seq
         arrive_match;
     assign step_ram_read = step_cur_valid && cur_need && !cur.fixed && probe_arrived_i &&
         !(Arrive && same_bank) && out_room_i;
-    assign step_emit = step_ram_read || step_bypass_now || (step_cur_valid && out_room_i && (cur.fixed || !cur_need));
+    assign step_emit = step_ram_read || step_bypass_now ||
+        (step_cur_valid && out_room_i && (cur.fixed || !cur_need));
     assign step_finish = step_emit && beat_end;
 
     // Next visit: a ready visit of any ID first, else the successor in order,
@@ -205,75 +207,76 @@ module pdc_axi_port_rd_seq
     assign step_succ_ready = has_succ_q && (succ_started_i || (Arrive && succ_match));
     assign step_cand_take = cand_valid_i && (step_finish || (!active_q && !step_start));
     assign step_succ_take = step_finish && active_q && !cand_valid_i && step_succ_ready;
-    assign step_arrive_take = Arrive && step_finish && active_q && !cand_valid_i && !step_succ_ready &&
-        arrive_eligible_i;
+    assign step_arrive_take = Arrive && step_finish && active_q && !cand_valid_i &&
+        !step_succ_ready && arrive_eligible_i;
     assign step_link_new = link_pending_i && !(step_finish && tail_is_last_i);
+    assign step_tail_is_next = step_cand_take ? tail_is_cand : step_succ_take ? tail_is_succ :
+        step_arrive_take ? tail_is_arrival : tail_is_cur;
 
     always_comb begin
-      active_h[hyp] = active_q;
-      slot_h[hyp]   = slot_q;
-      visit_h[hyp]  = visit_q;
-      need_h[hyp]   = need_q;
+      active_by_arrival[arrival] = active_q;
+      slot_by_arrival[arrival]   = slot_q;
+      visit_by_arrival[arrival]  = visit_q;
+      need_by_arrival[arrival]   = need_q;
       if (step_cand_take) begin
-        active_h[hyp] = 1'b1;
-        slot_h[hyp]   = cand_slot_i;
-        visit_h[hyp]  = cand_visit_i;
-        need_h[hyp]   = 1'b1;
+        active_by_arrival[arrival] = 1'b1;
+        slot_by_arrival[arrival]   = cand_slot_i;
+        visit_by_arrival[arrival]  = cand_visit_i;
+        need_by_arrival[arrival]   = 1'b1;
       end else if (step_succ_take) begin
-        active_h[hyp] = 1'b1;
-        slot_h[hyp]   = succ_q;
-        visit_h[hyp]  = succ_visit_i;
-        need_h[hyp]   = 1'b1;
+        active_by_arrival[arrival] = 1'b1;
+        slot_by_arrival[arrival]   = succ_q;
+        visit_by_arrival[arrival]  = succ_visit_i;
+        need_by_arrival[arrival]   = 1'b1;
       end else if (step_arrive_take) begin
-        active_h[hyp] = 1'b1;
-        slot_h[hyp]   = arrive_slot_i;
-        visit_h[hyp]  = arrive_visit_i;
-        need_h[hyp]   = 1'b1;
+        active_by_arrival[arrival] = 1'b1;
+        slot_by_arrival[arrival]   = arrive_slot_i;
+        visit_by_arrival[arrival]  = arrive_visit_i;
+        need_by_arrival[arrival]   = 1'b1;
       end else if (step_finish) begin
-        active_h[hyp] = 1'b0;
+        active_by_arrival[arrival] = 1'b0;
       end else if (step_emit) begin
-        active_h[hyp] = 1'b1;
-        slot_h[hyp]   = cur_slot;
-        visit_h[hyp]  = advanced;
-        need_h[hyp]   = next_need;
+        active_by_arrival[arrival] = 1'b1;
+        slot_by_arrival[arrival]   = cur_slot;
+        visit_by_arrival[arrival]  = advanced;
+        need_by_arrival[arrival]   = next_need;
       end else if (step_start) begin
-        active_h[hyp] = 1'b1;
-        slot_h[hyp]   = cur_slot;
-        visit_h[hyp]  = cur;
-        need_h[hyp]   = 1'b1;
+        active_by_arrival[arrival] = 1'b1;
+        slot_by_arrival[arrival]   = cur_slot;
+        visit_by_arrival[arrival]  = cur;
+        need_by_arrival[arrival]   = 1'b1;
       end
     end
 
     // Successor of the visit the sequencer holds next clock
     always_comb begin
-      has_succ_h[hyp] = has_succ_q;
-      succ_h[hyp]     = succ_q;
+      has_succ_by_arrival[arrival] = has_succ_q;
+      succ_by_arrival[arrival]     = succ_q;
       if (step_cand_take) begin
-        has_succ_h[hyp] = cand_has_next_i;
-        succ_h[hyp]     = cand_link_i;
+        has_succ_by_arrival[arrival] = cand_has_next_i;
+        succ_by_arrival[arrival]     = cand_link_i;
       end else if (step_succ_take) begin
-        has_succ_h[hyp] = succ_has_next_i;
-        succ_h[hyp]     = succ_link_i;
+        has_succ_by_arrival[arrival] = succ_has_next_i;
+        succ_by_arrival[arrival]     = succ_link_i;
       end else if (step_arrive_take || !active_q) begin
-        has_succ_h[hyp] = arrive_has_next_i;
-        succ_h[hyp]     = arrive_link_i;
+        has_succ_by_arrival[arrival] = arrive_has_next_i;
+        succ_by_arrival[arrival]     = arrive_link_i;
       end
-      if (step_link_new && (step_cand_take ? tail_is_cand : step_succ_take ? tail_is_succ :
-                       step_arrive_take ? tail_is_arrival : tail_is_cur)) begin
-        has_succ_h[hyp] = 1'b1;
-        succ_h[hyp]     = alloc_slot_i;
+      if (step_link_new && step_tail_is_next) begin
+        has_succ_by_arrival[arrival] = 1'b1;
+        succ_by_arrival[arrival]     = alloc_slot_i;
       end
     end
 
-    assign start_h[hyp]       = step_start;
-    assign cur_valid_h[hyp]   = step_cur_valid;
-    assign bypass_h[hyp]      = step_bypass_now;
-    assign ram_read_h[hyp]    = step_ram_read;
-    assign emit_h[hyp]        = step_emit;
-    assign finish_h[hyp]      = step_finish;
-    assign cand_take_h[hyp]   = step_cand_take;
-    assign succ_take_h[hyp]   = step_succ_take;
-    assign arrive_take_h[hyp] = step_arrive_take;
+    assign start_by_arrival[arrival]       = step_start;
+    assign cur_valid_by_arrival[arrival]   = step_cur_valid;
+    assign bypass_by_arrival[arrival]      = step_bypass_now;
+    assign ram_read_by_arrival[arrival]    = step_ram_read;
+    assign emit_by_arrival[arrival]        = step_emit;
+    assign finish_by_arrival[arrival]      = step_finish;
+    assign cand_take_by_arrival[arrival]   = step_cand_take;
+    assign succ_take_by_arrival[arrival]   = step_succ_take;
+    assign arrive_take_by_arrival[arrival] = step_arrive_take;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -285,12 +288,12 @@ module pdc_axi_port_rd_seq
       has_succ_q <= 1'b0;
       succ_q     <= '0;
     end else begin
-      active_q   <= arrive_i ? active_h[1] : active_h[0];
-      slot_q     <= arrive_i ? slot_h[1] : slot_h[0];
-      visit_q    <= arrive_i ? visit_h[1] : visit_h[0];
-      need_q     <= arrive_i ? need_h[1] : need_h[0];
-      has_succ_q <= arrive_i ? has_succ_h[1] : has_succ_h[0];
-      succ_q     <= arrive_i ? succ_h[1] : succ_h[0];
+      active_q   <= active_by_arrival[arrive_i];
+      slot_q     <= slot_by_arrival[arrive_i];
+      visit_q    <= visit_by_arrival[arrive_i];
+      need_q     <= need_by_arrival[arrive_i];
+      has_succ_q <= has_succ_by_arrival[arrive_i];
+      succ_q     <= succ_by_arrival[arrive_i];
     end
   end
 
@@ -308,15 +311,15 @@ module pdc_axi_port_rd_seq
   logic succ_take;
   logic arrive_take;
 
-  assign start         = arrive_i ? start_h[1] : start_h[0];
-  assign cur_valid     = arrive_i ? cur_valid_h[1] : cur_valid_h[0];
-  assign bypass_now    = arrive_i ? bypass_h[1] : bypass_h[0];
-  assign ram_read      = arrive_i ? ram_read_h[1] : ram_read_h[0];
-  assign emit          = arrive_i ? emit_h[1] : emit_h[0];
-  assign finish        = arrive_i ? finish_h[1] : finish_h[0];
-  assign cand_take     = arrive_i ? cand_take_h[1] : cand_take_h[0];
-  assign succ_take     = arrive_i ? succ_take_h[1] : succ_take_h[0];
-  assign arrive_take   = arrive_i ? arrive_take_h[1] : arrive_take_h[0];
+  assign start         = start_by_arrival[arrive_i];
+  assign cur_valid     = cur_valid_by_arrival[arrive_i];
+  assign bypass_now    = bypass_by_arrival[arrive_i];
+  assign ram_read      = ram_read_by_arrival[arrive_i];
+  assign emit          = emit_by_arrival[arrive_i];
+  assign finish        = finish_by_arrival[arrive_i];
+  assign cand_take     = cand_take_by_arrival[arrive_i];
+  assign succ_take     = succ_take_by_arrival[arrive_i];
+  assign arrive_take   = arrive_take_by_arrival[arrive_i];
 
   assign succ_slot_o   = succ_q;
   assign probe_slot_o  = data_slot;
@@ -344,9 +347,15 @@ module pdc_axi_port_rd_seq
   // Assertions
   // ===========================================================================
 
-  `PDC_ASSERT(
-      NotIdleWithArrival,
-      arrive_i && arrive_eligible_i && !cand_valid_i && (!active_q || finish) |-> start || cand_take || succ_take || arrive_take)
+`ifdef PDC_ASSERT_ON
+  logic idle_arrival;
+  logic taken;
+
+  assign idle_arrival = arrive_i && arrive_eligible_i && !cand_valid_i && (!active_q || finish);
+  assign taken        = start || cand_take || succ_take || arrive_take;
+`endif
+
+  `PDC_ASSERT(NotIdleWithArrival, idle_arrival |-> taken)
   `PDC_COVER(StartAndBypass, start && bypass_now)
   `PDC_COVER(AliasVisit, finish && cur.alias_visit)
   `PDC_COVER(BypassMidVisit, active_q && bypass_now)

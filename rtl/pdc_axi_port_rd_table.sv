@@ -121,13 +121,17 @@ module pdc_axi_port_rd_table
   assign cur_id      = records_q[cur_slot_i].id[ID_WIDTH-1:0];
   assign finish      = finish_i;
 
-  // A visit is started once its first beat is in, or at once when it carries
-  // no data of its own
+  // A fixed or alias visit carries no data of its own, so it is started at
+  // once. Any other visit is started once its first beat is in.
+  logic [BUFFER_LINES-1:0] dataless;
+
   always_comb begin
     for (int unsigned slot = 0; slot < BUFFER_LINES; slot++) begin
-      started[slot] = first_arrived_q[slot] || records_q[slot].visit.fixed || records_q[slot].visit.alias_visit;
+      dataless[slot] = records_q[slot].visit.fixed || records_q[slot].visit.alias_visit;
     end
   end
+
+  assign started = first_arrived_q | dataless;
 
   // ===========================================================================
   // Lookups
@@ -243,7 +247,7 @@ module pdc_axi_port_rd_table
   always_comb begin
     for (int unsigned slot = 0; slot < BUFFER_LINES; slot++) begin
       complete[slot] = busy_q[slot] && drained_q[slot] && !pinned_q[slot] &&
-          ((&arrived_q[slot]) || records_q[slot].visit.fixed || records_q[slot].visit.alias_visit);
+          ((&arrived_q[slot]) || dataless[slot]);
     end
   end
 
@@ -268,18 +272,22 @@ module pdc_axi_port_rd_table
     return bits;
   endfunction
 
-  assign take_mask = ({BUFFER_LINES{start_i || arrive_take_i}} & slot_bit(
-      arrive_slot_i
-  )) | ({BUFFER_LINES{cand_take_i}} & slot_bit(
-      cand_slot_q
-  )) | ({BUFFER_LINES{succ_take_i}} & slot_bit(
-      succ_slot_i
-  ));
-  assign join_mask = ({BUFFER_LINES{finish && has_next_q[cur_slot_i] && !succ_take_i}} & slot_bit(
-      link_q[cur_slot_i]
-  )) | ({BUFFER_LINES{visit_ready && !link_new}} & slot_bit(
-      alloc_slot_i
-  ));
+  logic [BUFFER_LINES-1:0] arrive_bit;
+  logic [BUFFER_LINES-1:0] cand_bit;
+  logic [BUFFER_LINES-1:0] succ_bit;
+  logic [BUFFER_LINES-1:0] next_bit;
+  logic [BUFFER_LINES-1:0] alloc_bit;
+
+  assign arrive_bit = slot_bit(arrive_slot_i);
+  assign cand_bit = slot_bit(cand_slot_q);
+  assign succ_bit = slot_bit(succ_slot_i);
+  assign next_bit = slot_bit(link_q[cur_slot_i]);
+  assign alloc_bit = slot_bit(alloc_slot_i);
+
+  assign take_mask = ({BUFFER_LINES{start_i || arrive_take_i}} & arrive_bit) |
+      ({BUFFER_LINES{cand_take_i}} & cand_bit) | ({BUFFER_LINES{succ_take_i}} & succ_bit);
+  assign join_mask = ({BUFFER_LINES{finish && has_next_q[cur_slot_i] && !succ_take_i}} & next_bit) |
+      ({BUFFER_LINES{visit_ready && !link_new}} & alloc_bit);
 
   assign eligible_d = (eligible_q & ~take_mask) | join_mask;
 

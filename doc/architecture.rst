@@ -173,8 +173,9 @@ empty and every merge slot is free. Both are registered.
 
 A READ chosen in clock k pushes its tag into the in-flight FIFO of
 ``pdc_dfi_rd`` in clock k + 1. The scheduler issues a READ only while
-``rd_fifo_ready_i`` is set. Ready is registered and leaves room for three more
-READs, so the push may also come one clock later without an overflow.
+``rd_fifo_ready_i`` is set. Ready is registered and set only while at least
+three entries are free, so the READs chosen before it falls still fit when the
+push comes one clock later.
 
 The PHY returns each burst as two beats, each beat with both phases valid,
 in READ order and possibly with idle clocks between beats. A beat is passed on
@@ -278,10 +279,10 @@ The read side is built from the units below.
      - two-entry R queue and the R register
 
 Every R output is driven from the R register. The arrival bit of a beat comes
-from the DFI read-valid input late in the clock, so the sequencer computes its
-events and next state for both values of the bit and selects with it at the
-end, and the record table uses the events only to gate slot masks decoded
-early. A beat that finds the queue empty is loaded into the R register in its
+from the DFI read-valid input late in the clock. The sequencer therefore
+computes its events and next state for both values of the bit and selects with
+the bit at the end, and the record table uses the events only to gate slot
+masks that are decoded early. A beat that finds the queue empty is loaded into the R register in its
 arrival clock. A beat read from the buffer is loaded one clock after the read,
 so a visit served from the buffer still streams one beat per clock.
 

@@ -363,6 +363,54 @@ module pdc_axi_port_wr
     end
   end
 
+  // A line request reads one full flag per beat rather than every strobe of
+  // its slot. The flag is written when the beat closes, from the strobes of
+  // the beat in this visit and, for a beat shared by the two visits of a WRAP
+  // that returns to its first line, those of the first visit.
+  logic                    beat_open_q;
+  logic [   StrbWidth-1:0] beat_strb_q;
+  logic [   StrbWidth-1:0] hold_strb_q;
+  logic [   StrbWidth-1:0] beat_strb;
+  logic                    beat_full;
+  logic [BeatsPerLine-1:0] full_q      [BUFFER_LINES];
+
+  assign beat_strb = (beat_open_q ? beat_strb_q : '0) | lane_strb;
+  assign beat_full = &(beat_strb | (shared_beat ? hold_strb_q : '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_open_q <= 1'b0;
+      beat_strb_q <= '0;
+      hold_strb_q <= '0;
+    end else if (w_fire) begin
+      beat_open_q <= !beat_close;
+      beat_strb_q <= beat_strb;
+      if (beat_close && v_hold_q && v_first_q) begin
+        hold_strb_q <= beat_strb;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slot = 0; slot < BUFFER_LINES; slot++) begin
+        full_q[slot] <= '0;
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < BUFFER_LINES; slot++) begin
+        for (int unsigned beat = 0; beat < BeatsPerLine; beat++) begin
+          if (slot_take && (pick_slot == SlotBits'(slot))) begin
+            full_q[slot][beat] <= 1'b0;
+          end
+          if (strb_write && beat_close && (v_slot_q == SlotBits'(slot)) &&
+              (v_beat == beat_t'(beat))) begin
+            full_q[slot][beat] <= beat_full;
+          end
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Buffer write queue
   // ===========================================================================
@@ -451,7 +499,7 @@ module pdc_axi_port_wr
     wr_req_o.slot[SlotBits-1:0] = req_slot;
     wr_req_o.partial            = '0;
     for (int unsigned burst = 0; burst < BurstsPerLine; burst++) begin
-      wr_req_o.partial[burst] = !(&{strb_q[req_slot][2*burst+1], strb_q[req_slot][2*burst]});
+      wr_req_o.partial[burst] = !(full_q[req_slot][2*burst+1] && full_q[req_slot][2*burst]);
     end
   end
 
@@ -532,6 +580,16 @@ module pdc_axi_port_wr
   // Assertions
   // ===========================================================================
 
+`ifdef PDC_ASSERT_ON
+  logic [BeatsPerLine-1:0] req_strobes_full;
+
+  always_comb begin
+    for (int unsigned beat = 0; beat < BeatsPerLine; beat++) begin
+      req_strobes_full[beat] = &strb_q[req_slot][beat];
+    end
+  end
+`endif
+
   logic [8:0] visit_end_byte;
   logic       unused_visit;
 
@@ -552,6 +610,7 @@ module pdc_axi_port_wr
   `PDC_ASSERT(TwoDoneDistinct, line_done && fixed_done |-> line_done_index != fixed_done_index)
   `PDC_ASSERT(VisitNoWrap, visit_valid && !visit.fixed |-> visit_end_byte < 9'(LineBytes))
   `PDC_COVER(PartialLine, req_fire && (wr_req_o.partial != '0))
+  `PDC_ASSERT(FullMatchesStrobes, wr_req_valid_o |-> full_q[req_slot] == req_strobes_full)
   `PDC_COVER(NarrowAssembly, w_fire && !beat_close)
   `PDC_COVER(WriteWaitsForFetch, !wq_empty && head_conflict)
   `PDC_ASSERT(HoldNotLast, visit_valid && visit_hold |-> !visit.last)

@@ -17,6 +17,12 @@ ${PDC_ROOT}/rtl/pdc_sched_merge.sv
 ${PDC_ROOT}/rtl/pdc_sched_dir.sv
 ${PDC_ROOT}/rtl/pdc_sched_stage2.sv
 ${PDC_ROOT}/rtl/pdc_sched.sv
+${PDC_ROOT}/rtl/pdc_timing_pkg.sv
+${PDC_ROOT}/rtl/pdc_timing_count.sv
+${PDC_ROOT}/rtl/pdc_timing_bank.sv
+${PDC_ROOT}/rtl/pdc_timing_rank.sv
+${PDC_ROOT}/rtl/pdc_timing_mask.sv
+${PDC_ROOT}/rtl/pdc_timing_hold.sv
 ${PDC_ROOT}/rtl/pdc_timing.sv
 ${PDC_ROOT}/rtl/pdc_maint_refresh.sv
 ${PDC_ROOT}/rtl/pdc_maint.sv

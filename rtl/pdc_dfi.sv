@@ -4,11 +4,13 @@
 
 module pdc_dfi
   import pdc_pkg::*;
+  import pdc_timing_pkg::*;
 #(
-    parameter  int unsigned DQ_WIDTH  = 64,
-    parameter  int unsigned RANKS     = 1,
-    localparam int unsigned DataWidth = 4 * DQ_WIDTH,
-    localparam int unsigned MaskWidth = DataWidth / 8
+    parameter  int unsigned DQ_WIDTH     = 64,
+    parameter  int unsigned DEVICE_WIDTH = 16,
+    parameter  int unsigned RANKS        = 1,
+    localparam int unsigned DataWidth    = 4 * DQ_WIDTH,
+    localparam int unsigned MaskWidth    = DataWidth / 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,6 +22,13 @@ module pdc_dfi
     input  dfi_ctrl_t dfi_ctrl_i,
     output logic      rd_fifo_ready_o,
     output logic      rd_inflight_empty_o,
+
+    // Commands on the DFI this clock, and their timing holds
+    output dram_cmd_t                            row_sent_o,
+    output dram_cmd_t                            cas_sent_o,
+    input  close_t                               close_i,
+    input  logic      [RanksMax-1:0][Limits-1:0] faw_third_ok_i,
+    output hold_t                                hold_o,
 
     // Write data from the datapath
     output logic                 wr_fetch_o,
@@ -164,6 +173,25 @@ module pdc_dfi
     return enc;
   endfunction
 
+  // The CAS slot holds only RD and WR, so its pins need no op decode
+  function automatic dfi_cmd_t encode_cas(
+      input logic [RankWidth-1:0] rank, input logic [BgWidth-1:0] bg,
+      input logic [BankWidth-1:0] bank, input logic read, input logic [ColWidth-1:0] col);
+    dfi_cmd_t enc;
+
+    enc                       = Deselect;
+    enc.address[ColWidth-1:0] = col;
+    enc.address[AddrRas]      = 1'b1;
+    enc.address[AddrWe]       = read;
+    enc.address[AddrBurst]    = 1'b1;
+    enc.bank                  = bank;
+    enc.bg                    = bg;
+    for (int unsigned r = 0; r < RANKS; r++) begin
+      enc.cs_n[r] = (rank != RankWidth'(r));
+    end
+    return enc;
+  endfunction
+
   function automatic logic [EnableTapWidth-1:0] enable_tap(input logic [OffsetWidth-1:0] offset);
     logic [OffsetWidth-1:0] half;
 
@@ -254,15 +282,17 @@ module pdc_dfi
   // Command encoding
   // ===========================================================================
 
-  dfi_cmd_t                         row_enc;
-  dfi_cmd_t                         cas_enc;
-  dfi_cmd_t [Phases-1:0]            cmd_d;
-  dfi_cmd_t [Phases-1:0]            cmd_q;
-  logic     [Phases-1:0][RANKS-1:0] cke_d;
-  logic     [Phases-1:0][RANKS-1:0] cke_q;
-  logic     [Phases-1:0][RANKS-1:0] odt_q;
-  logic                             reset_n_q;
-  logic                             init_start_q;
+  dfi_cmd_t                          row_enc;
+  dfi_cmd_t                          cas_enc;
+  dfi_cmd_t  [Phases-1:0]            cmd_d;
+  dfi_cmd_t  [Phases-1:0]            cmd_q;
+  dram_cmd_t                         row_q;
+  dram_cmd_t                         cas_q;
+  logic      [Phases-1:0][RANKS-1:0] cke_d;
+  logic      [Phases-1:0][RANKS-1:0] cke_q;
+  logic      [Phases-1:0][RANKS-1:0] odt_q;
+  logic                              reset_n_q;
+  logic                              init_start_q;
 
   always_comb begin
     row_enc = encode(
@@ -273,14 +303,8 @@ module pdc_dfi
       row_cmd_i.bank,
       row_cmd_i.addr[RowWidth-1:0]
     );
-    cas_enc = encode(
-      cas_cmd_i.valid,
-      cas_cmd_i.op,
-      cas_cmd_i.rank,
-      cas_cmd_i.bg,
-      cas_cmd_i.bank,
-      cas_cmd_i.addr[RowWidth-1:0]
-    );
+    cas_enc = encode_cas(cas_cmd_i.rank, cas_cmd_i.bg, cas_cmd_i.bank, !cas_cmd_i.op[0],
+                         cas_cmd_i.addr[ColWidth-1:0]);
     for (int unsigned p = 0; p < Phases; p++) begin
       if (row_cmd_i.valid && (row_cmd_i.phase == p[0])) begin
         cmd_d[p] = row_enc;
@@ -292,13 +316,36 @@ module pdc_dfi
     end
   end
 
+  // The timing holds are part of the command register, decoded by the
+  // tracker's own rules
+  pdc_timing_hold #(
+      .DEVICE_WIDTH(DEVICE_WIDTH),
+      .RANKS       (RANKS)
+  ) u_hold (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .close_i       (close_i),
+      .faw_third_ok_i(faw_third_ok_i),
+      .row_cmd_i     (row_cmd_i),
+      .cas_cmd_i     (cas_cmd_i),
+      .hold_o        (hold_o)
+  );
+
   // CKE follows the maintenance level, except that SRE drops it and SRX
   // raises it on the command's own phase. The maintenance unit moves its
-  // level in the same clock, so the level agrees from the next clock on.
+  // level one clock later, while the command sits in the command register,
+  // so the register command holds the level for that clock.
   always_comb begin
     for (int unsigned r = 0; r < RANKS; r++) begin
+      logic level;
       logic entered;
       logic exited;
+
+      level = dfi_ctrl_i.cke[r];
+      if (row_q.valid && (row_q.rank == RankWidth'(r))) begin
+        if (row_q.op == CMD_SRE) level = 1'b0;
+        if (row_q.op == CMD_SRX) level = 1'b1;
+      end
 
       entered = 1'b0;
       exited  = 1'b0;
@@ -307,7 +354,7 @@ module pdc_dfi
           entered = entered || (row_cmd_i.op == CMD_SRE);
           exited  = exited || (row_cmd_i.op == CMD_SRX);
         end
-        cke_d[p][r] = entered ? 1'b0 : exited ? 1'b1 : dfi_ctrl_i.cke[r];
+        cke_d[p][r] = entered ? 1'b0 : exited ? 1'b1 : level;
       end
     end
   end
@@ -318,10 +365,14 @@ module pdc_dfi
 
   logic                                               wr_now;
   logic                                               rd_now;
+  logic                                               wr_sent;
+  logic                                               rd_sent;
   logic         [         Phases-1:0]                 wr_en_next;
   logic         [         Phases-1:0]                 rd_en_next;
   logic         [         Phases-1:0][     RANKS-1:0] odt_wr_next;
   logic         [         Phases-1:0][     RANKS-1:0] odt_rd_next;
+  logic         [          RANKS-1:0]                 odt_wr_now;
+  logic         [          RANKS-1:0]                 odt_rd_now;
   logic         [          RANKS-1:0]                 odt_wr_ranks;
   logic         [          RANKS-1:0]                 odt_rd_ranks;
   fetch_entry_t [FetchLineLength-1:0]                 fetch_line_d;
@@ -334,16 +385,24 @@ module pdc_dfi
   logic         [         Phases-1:0][DQ_WIDTH/4-1:0] wrdata_mask_q;
   logic         [         Phases-1:0]                 rddata_en_q;
 
-  assign wr_now = cas_cmd_i.valid && (cas_cmd_i.op == CMD_WR);
-  assign rd_now = cas_cmd_i.valid && (cas_cmd_i.op == CMD_RD);
+  // The CAS slot holds only RD and WR, which differ in op bit 0. The chosen
+  // command reaches only what must change on its own DFI clock, and every
+  // later window starts from the command register.
+  assign wr_now  = cas_cmd_i.valid && cas_cmd_i.op[0];
+  assign rd_now  = cas_cmd_i.valid && !cas_cmd_i.op[0];
+  assign wr_sent = cas_q.valid && cas_q.op[0];
+  assign rd_sent = cas_q.valid && !cas_q.op[0];
 
-  // Fetch line
+  // Fetch line, entered one clock early from the chosen WRITE at tap 0
   always_comb begin
     for (int unsigned i = 0; i < FetchLineLength; i++) begin
       fetch_line_d[i] = (i + 1 < FetchLineLength) ? fetch_line_q[i+1] : '0;
-      if (wr_now && (fetch_tap_q == FetchTapWidth'(i))) begin
-        fetch_line_d[i] = '{valid: 1'b1, tag: cas_cmd_i.tag};
+      if (wr_sent && (32'(fetch_tap_q) == i + 1)) begin
+        fetch_line_d[i] = '{valid: 1'b1, tag: cas_q.tag};
       end
+    end
+    if (wr_now && (fetch_tap_q == '0)) begin
+      fetch_line_d[0] = '{valid: 1'b1, tag: cas_cmd_i.tag};
     end
   end
 
@@ -369,23 +428,29 @@ module pdc_dfi
   assign wr_fetch_beat_o = fetch_beat1_q;
 
   // Enable and ODT windows
-  assign odt_wr_ranks    = (cas_cmd_i.rank == '0) ? cfg_i.odt_wr_rank0[RANKS-1:0] :
-      cfg_i.odt_wr_rank1[RANKS-1:0];
-  assign odt_rd_ranks = (cas_cmd_i.rank == '0) ? cfg_i.odt_rd_rank0[RANKS-1:0] :
-      cfg_i.odt_rd_rank1[RANKS-1:0];
+  assign odt_wr_now = cas_cmd_i.rank[0] ? cfg_i.odt_wr_rank1[RANKS-1:0] :
+      cfg_i.odt_wr_rank0[RANKS-1:0];
+  assign odt_rd_now = cas_cmd_i.rank[0] ? cfg_i.odt_rd_rank1[RANKS-1:0] :
+      cfg_i.odt_rd_rank0[RANKS-1:0];
+  assign odt_wr_ranks = cas_q.rank[0] ? cfg_i.odt_wr_rank1[RANKS-1:0] :
+      cfg_i.odt_wr_rank0[RANKS-1:0];
+  assign odt_rd_ranks = cas_q.rank[0] ? cfg_i.odt_rd_rank1[RANKS-1:0] :
+      cfg_i.odt_rd_rank0[RANKS-1:0];
 
   pdc_dfi_window #(
       .Length      (EnableLineLength),
       .WindowClocks(DataClocks),
       .Width       (1)
   ) u_wr_en_window (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .load_i(wr_now),
-      .data_i(1'b1),
-      .tap_i (wr_en_tap_q),
-      .odd_i (wr_en_odd_q),
-      .next_o(wr_en_next)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (wr_now),
+      .start_data_i(1'b1),
+      .load_i      (wr_sent),
+      .data_i      (1'b1),
+      .tap_i       (wr_en_tap_q),
+      .odd_i       (wr_en_odd_q),
+      .next_o      (wr_en_next)
   );
 
   pdc_dfi_window #(
@@ -393,13 +458,15 @@ module pdc_dfi
       .WindowClocks(DataClocks),
       .Width       (1)
   ) u_rd_en_window (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .load_i(rd_now),
-      .data_i(1'b1),
-      .tap_i (rd_en_tap_q),
-      .odd_i (rd_en_odd_q),
-      .next_o(rd_en_next)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (rd_now),
+      .start_data_i(1'b1),
+      .load_i      (rd_sent),
+      .data_i      (1'b1),
+      .tap_i       (rd_en_tap_q),
+      .odd_i       (rd_en_odd_q),
+      .next_o      (rd_en_next)
   );
 
   pdc_dfi_window #(
@@ -407,13 +474,15 @@ module pdc_dfi
       .WindowClocks(OdtClocks),
       .Width       (RANKS)
   ) u_odt_wr_window (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .load_i(wr_now),
-      .data_i(odt_wr_ranks),
-      .tap_i (odt_wr_tap_q),
-      .odd_i (odt_wr_odd_q),
-      .next_o(odt_wr_next)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (wr_now),
+      .start_data_i(odt_wr_now),
+      .load_i      (wr_sent),
+      .data_i      (odt_wr_ranks),
+      .tap_i       (odt_wr_tap_q),
+      .odd_i       (odt_wr_odd_q),
+      .next_o      (odt_wr_next)
   );
 
   pdc_dfi_window #(
@@ -421,13 +490,15 @@ module pdc_dfi
       .WindowClocks(OdtClocks),
       .Width       (RANKS)
   ) u_odt_rd_window (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .load_i(rd_now),
-      .data_i(odt_rd_ranks),
-      .tap_i (odt_rd_tap_q),
-      .odd_i (odt_rd_odd_q),
-      .next_o(odt_rd_next)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (rd_now),
+      .start_data_i(odt_rd_now),
+      .load_i      (rd_sent),
+      .data_i      (odt_rd_ranks),
+      .tap_i       (odt_rd_tap_q),
+      .odd_i       (odt_rd_odd_q),
+      .next_o      (odt_rd_next)
   );
 
   // ===========================================================================
@@ -439,6 +510,8 @@ module pdc_dfi
       for (int unsigned p = 0; p < Phases; p++) begin
         cmd_q[p] <= Deselect;
       end
+      row_q        <= '0;
+      cas_q        <= '0;
       cke_q        <= '0;
       odt_q        <= '0;
       reset_n_q    <= 1'b0;
@@ -447,6 +520,8 @@ module pdc_dfi
       rddata_en_q  <= '0;
     end else begin
       cmd_q        <= cmd_d;
+      row_q        <= row_cmd_i;
+      cas_q        <= cas_cmd_i;
       cke_q        <= cke_d;
       odt_q        <= odt_wr_next | odt_rd_next;
       reset_n_q    <= dfi_ctrl_i.dram_reset_n;
@@ -477,6 +552,8 @@ module pdc_dfi
     assign dfi_cs_n_o[p]    = cmd_q[p].cs_n;
   end
 
+  assign row_sent_o        = row_q;
+  assign cas_sent_o        = cas_q;
   assign dfi_cke_o         = cke_q;
   assign dfi_odt_o         = odt_q;
   assign dfi_reset_n_o     = reset_n_q;

@@ -13,6 +13,10 @@ module pdc_dfi_window
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
+    // Command chosen this clock, for a window that starts on its own DFI clock
+    input  logic                           start_i,
+    input  logic [   Width-1:0]            start_data_i,
+    // Command in the DFI command register, for every later window
     input  logic                           load_i,
     input  logic [   Width-1:0]            data_i,
     input  logic [TapWidth-1:0]            tap_i,
@@ -25,23 +29,30 @@ module pdc_dfi_window
   `PDC_ASSERT_STATIC(SpanCoversHistory, Span >= 3)
 
   logic [Length-1:0][Width-1:0] line_q;
+  logic [Length-1:0][Width-1:0] line_shift;
   logic [Length-1:0][Width-1:0] line_d;
   logic [  Span-3:0][Width-1:0] older_q;
   logic [  Span-1:0][Width-1:0] start;
+  logic [ Width-1:0]            start_now;
 
   // ===========================================================================
   // Delay line
   // ===========================================================================
 
-  // Entry i holds the windows that start i clocks from now. A load enters at
-  // its tap and moves down by one entry per clock.
+  // Entry i holds the windows that start i clocks from now. A window tap
+  // clocks after its command's DFI clock enters at tap - 1 from the command
+  // register, or at 0 from the chosen command when tap is 0.
+  assign start_now = (start_i && (tap_i == '0)) ? start_data_i : '0;
+
   always_comb begin
     for (int unsigned i = 0; i < Length; i++) begin
-      line_d[i] = (i + 1 < Length) ? line_q[i+1] : '0;
-      if (load_i && (tap_i == TapWidth'(i))) begin
-        line_d[i] = line_d[i] | data_i;
+      line_shift[i] = (i + 1 < Length) ? line_q[i+1] : '0;
+      if (load_i && (32'(tap_i) == i + 1)) begin
+        line_shift[i] = line_shift[i] | data_i;
       end
     end
+    line_d    = line_shift;
+    line_d[0] = line_shift[0] | start_now;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -63,9 +74,10 @@ module pdc_dfi_window
 
   // start[j] holds the windows that began j clocks before the next clock.
   // A window that starts on memory clock 2S + odd covers phase p of the next
-  // clock when odd <= 2j + p <= odd + WindowClocks - 1.
+  // clock when odd <= 2j + p <= odd + WindowClocks - 1. The chosen command
+  // joins last, so it passes one gate on its way to the output register.
   always_comb begin
-    start[0] = line_d[0];
+    start[0] = line_shift[0];
     start[1] = line_q[0];
     for (int unsigned j = 2; j < Span; j++) begin
       start[j] = older_q[j-2];
@@ -77,6 +89,9 @@ module pdc_dfi_window
         if (odd_i ? (2 * j + p >= 1 && 2 * j + p <= WindowClocks) : (2 * j + p < WindowClocks)) begin
           next_o[p] = next_o[p] | start[j];
         end
+      end
+      if (!odd_i || p != 0) begin
+        next_o[p] = next_o[p] | start_now;
       end
     end
   end

@@ -149,6 +149,7 @@ module pdc_maint
   logic      [MrIdxWidth-1:0] mrs_done_index_d;
   logic      [   MrWidth-1:0] mrs_value_q;
 
+  logic                       sent_q;
   logic                       accepted;
   logic                       wait_done;
   logic                       last_rank;
@@ -164,7 +165,10 @@ module pdc_maint
   logic      [ RankWidth-1:0] force_rank;
   logic      [ RankWidth-1:0] want_rank;
 
-  assign accepted = cmd_q.valid && maint_cmd_ready_i;
+  // The scheduler's ready arrives late in the clock, so it only clears the
+  // command valid and is registered. The sequencer moves on in the next
+  // clock, when the command is in the DFI command register.
+  assign accepted = sent_q;
   assign wait_done = (wait_q == '0);
   assign last_rank = (rank_q == LastRank);
   assign zq_wait = (cfg_i.zqinit > cfg_i.dllk) ? WaitWidth'(cfg_i.zqinit) : WaitWidth'(cfg_i.dllk);
@@ -201,10 +205,6 @@ module pdc_maint
     ref_done         = '0;
     zqcs_done        = '0;
     debt_clear       = '0;
-
-    if (accepted) begin
-      cmd_d.valid = 1'b0;
-    end
 
     // Run-time mode-register request
     if (ctrl_i.mrs_req && init_done_q && !mrs_pending_q) begin
@@ -491,9 +491,11 @@ module pdc_maint
       mrs_done_q       <= 1'b0;
       mrs_done_index_q <= '0;
       mrs_value_q      <= '0;
+      sent_q           <= 1'b0;
     end else begin
       state_q          <= state_d;
       cmd_q            <= cmd_d;
+      sent_q           <= maint_cmd_ready_i;
       rank_q           <= rank_d;
       ref_rank_q       <= ref_rank_d;
       step_q           <= step_d;
@@ -514,6 +516,11 @@ module pdc_maint
       mrs_done_index_q <= mrs_done_index_d;
       if (accepted && cmd_q.op == CMD_MRS) begin
         mrs_value_q <= MrWidth'(cmd_q.addr);
+      end
+
+      // Ready clears the valid straight away
+      if (maint_cmd_ready_i) begin
+        cmd_q.valid <= 1'b0;
       end
     end
   end

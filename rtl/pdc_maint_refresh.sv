@@ -62,9 +62,22 @@ module pdc_maint_refresh
   // ===========================================================================
 
   // The timer counts memory clocks, two per clock, and carries the remainder
-  // into the next interval so the average period is exactly tREFI.
-  logic [TimerWidth-1:0] timer_q;
-  logic                  tick;
+  // into the next interval so the average period is exactly tREFI. A tick
+  // leaves 0, 1 or 2 in the timer, so the three reload values are kept
+  // ready and no adder sits in front of the timer.
+  logic [TimerWidth-1:0]                 timer_q;
+  logic [           2:0][TimerWidth-1:0] reload_q;
+  logic                                  tick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reload_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < 3; j++) begin
+        reload_q[j] <= (32'(cfg_i.refi) + j > 2) ? TimerWidth'(32'(cfg_i.refi) + j - 2) : '0;
+      end
+    end
+  end
 
   assign tick = run_i && (timer_q <= TimerStep);
 
@@ -74,8 +87,7 @@ module pdc_maint_refresh
     end else if (!run_i) begin
       timer_q <= TimerWidth'(cfg_i.refi);
     end else if (tick) begin
-      timer_q <= (timer_q + TimerWidth'(cfg_i.refi) > TimerStep) ?
-          timer_q + TimerWidth'(cfg_i.refi) - TimerStep : '0;
+      timer_q <= reload_q[timer_q[1:0]];
     end else begin
       timer_q <= timer_q - TimerStep;
     end
@@ -100,13 +112,35 @@ module pdc_maint_refresh
         end
       end
 
+      // The due flag is registered. It is compared ahead for each next count
+      // and the refresh and ZQCS strobes only select, so the sequencer sees
+      // no adder or compare.
+      logic zqcs_due_q;
+      logic due_after_zqcs;
+      logic due_after_ref;
+      logic due_unchanged;
+
+      assign due_after_zqcs = cfg_i.zqcs_en && (cfg_i.zqcs_interval <= 8'd1);
+      assign due_after_ref = cfg_i.zqcs_en && ((zq_count_q == '1)
+          ? ({1'b0, zq_count_q} + 1'b1 >= {1'b0, cfg_i.zqcs_interval})
+          : ({1'b0, zq_count_q} + 9'd2 >= {1'b0, cfg_i.zqcs_interval}));
+      assign due_unchanged = cfg_i.zqcs_en
+          && ({1'b0, zq_count_q} + 1'b1 >= {1'b0, cfg_i.zqcs_interval});
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           zq_count_q <= '0;
+          zqcs_due_q <= 1'b0;
         end else if (zqcs_done_i[r]) begin
           zq_count_q <= '0;
-        end else if (ref_done_i[r] && (zq_count_q != '1)) begin
-          zq_count_q <= zq_count_q + 1'b1;
+          zqcs_due_q <= due_after_zqcs;
+        end else if (ref_done_i[r]) begin
+          if (zq_count_q != '1) begin
+            zq_count_q <= zq_count_q + 1'b1;
+          end
+          zqcs_due_q <= due_after_ref;
+        end else begin
+          zqcs_due_q <= due_unchanged;
         end
       end
 
@@ -115,8 +149,7 @@ module pdc_maint_refresh
           {1'b0, pullin_limit_q}
       ) > 0);
       assign owed_o[r] = (debt_q > 0);
-      assign zqcs_due_o[r] = cfg_i.zqcs_en &&
-          ({1'b0, zq_count_q} + 1'b1 >= {1'b0, cfg_i.zqcs_interval});
+      assign zqcs_due_o[r] = zqcs_due_q;
 
       `PDC_ASSERT(AtMostEightOwed, debt_q <= $signed(DebtWidth'(MaxOwed)))
       `PDC_ASSERT(AtMostEightAhead, debt_q >= -$signed(DebtWidth'(MaxOwed)))

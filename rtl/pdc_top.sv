@@ -4,6 +4,7 @@
 
 module pdc_top
   import pdc_pkg::*;
+  import pdc_timing_pkg::*;
 #(
     parameter  int unsigned DQ_WIDTH     = 64,
     parameter  int unsigned DEVICE_WIDTH = 16,
@@ -159,11 +160,18 @@ module pdc_top
   logic          [       RanksMax-1:0]                rank_idle;
   logic                                               queues_empty;
 
-  // Issued commands
+  // Issued commands, and the same commands on the DFI one clock later
   dram_cmd_t                                          row_cmd;
   dram_cmd_t                                          cas_cmd;
+  dram_cmd_t                                          row_sent;
+  dram_cmd_t                                          cas_sent;
   logic                                               rd_fifo_ready;
   logic                                               rd_inflight_empty;
+
+  // Timing holds of the DFI command register
+  hold_t                                              timing_hold;
+  close_t                                             timing_close;
+  logic          [       RanksMax-1:0][   Limits-1:0] faw_third_next;
 
   // Write data and read return
   logic                                               wr_fetch;
@@ -354,13 +362,16 @@ module pdc_top
       .DEVICE_WIDTH(DEVICE_WIDTH),
       .RANKS       (RANKS)
   ) u_timing (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cfg_i       (cfg),
-      .row_cmd_i   (row_cmd),
-      .cas_cmd_i   (cas_cmd),
-      .legal_now_o (legal_now),
-      .legal_next_o(legal_next)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg),
+      .row_cmd_i       (row_sent),
+      .cas_cmd_i       (cas_sent),
+      .hold_i          (timing_hold),
+      .close_o         (timing_close),
+      .faw_third_next_o(faw_third_next),
+      .legal_now_o     (legal_now),
+      .legal_next_o    (legal_next)
   );
 
   // ===========================================================================
@@ -429,8 +440,9 @@ module pdc_top
   );
 
   pdc_dfi #(
-      .DQ_WIDTH(DQ_WIDTH),
-      .RANKS   (RANKS)
+      .DQ_WIDTH    (DQ_WIDTH),
+      .DEVICE_WIDTH(DEVICE_WIDTH),
+      .RANKS       (RANKS)
   ) u_dfi (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -438,6 +450,11 @@ module pdc_top
       .row_cmd_i          (row_cmd),
       .cas_cmd_i          (cas_cmd),
       .dfi_ctrl_i         (dfi_ctrl),
+      .row_sent_o         (row_sent),
+      .cas_sent_o         (cas_sent),
+      .close_i            (timing_close),
+      .faw_third_ok_i     (faw_third_next),
+      .hold_o             (timing_hold),
       .rd_fifo_ready_o    (rd_fifo_ready),
       .rd_inflight_empty_o(rd_inflight_empty),
       .wr_fetch_o         (wr_fetch),

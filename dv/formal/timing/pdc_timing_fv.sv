@@ -4,6 +4,7 @@
 
 module pdc_timing_fv
   import pdc_pkg::*;
+  import pdc_timing_pkg::*;
 #(
     parameter int unsigned DEVICE_WIDTH = 16,
     parameter int unsigned RANKS        = 2
@@ -67,20 +68,53 @@ module pdc_timing_fv
   // Tracker and shadow model
   // ===========================================================================
 
-  legal_t legal_now;
-  legal_t legal_next;
+  legal_t                               legal_now;
+  legal_t                               legal_next;
+  dram_cmd_t                            row_sent;
+  dram_cmd_t                            cas_sent;
+  hold_t                                hold;
+  close_t                               close;
+  logic      [RanksMax-1:0][Limits-1:0] faw_third_next;
+
+  // The tracker sees each command one clock after its issue, from the DFI
+  // command register, while the shadow model sees it in its issue clock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_sent <= '0;
+      cas_sent <= '0;
+    end else begin
+      row_sent <= row_cmd_i;
+      cas_sent <= cas_cmd_i;
+    end
+  end
+
+  pdc_timing_hold #(
+      .DEVICE_WIDTH(DEVICE_WIDTH),
+      .RANKS       (RANKS)
+  ) u_hold (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .close_i       (close),
+      .faw_third_ok_i(faw_third_next),
+      .row_cmd_i     (row_cmd_i),
+      .cas_cmd_i     (cas_cmd_i),
+      .hold_o        (hold)
+  );
 
   pdc_timing #(
       .DEVICE_WIDTH(DEVICE_WIDTH),
       .RANKS       (RANKS)
   ) u_dut (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cfg_i       (cfg),
-      .row_cmd_i   (row_cmd_i),
-      .cas_cmd_i   (cas_cmd_i),
-      .legal_now_o (legal_now),
-      .legal_next_o(legal_next)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg),
+      .row_cmd_i       (row_sent),
+      .cas_cmd_i       (cas_sent),
+      .hold_i          (hold),
+      .close_o         (close),
+      .faw_third_next_o(faw_third_next),
+      .legal_now_o     (legal_now),
+      .legal_next_o    (legal_next)
   );
 
   pdc_timing_props #(

@@ -1,5 +1,7 @@
 +incdir+${PDC_ROOT}/rtl
 ${PDC_ROOT}/rtl/pdc_pkg.sv
+${PDC_ROOT}/rtl/pdc_timing_pkg.sv
+${PDC_ROOT}/rtl/pdc_timing_hold.sv
 ${PDC_ROOT}/rtl/lib/pdc_fifo.sv
 ${PDC_ROOT}/rtl/pdc_maint_refresh.sv
 ${PDC_ROOT}/rtl/pdc_maint.sv

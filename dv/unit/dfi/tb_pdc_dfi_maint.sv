@@ -67,6 +67,8 @@ module tb_pdc_dfi_maint;
   dram_cmd_t                                       bench_cas;
   dram_cmd_t                                       sched_row;
   dram_cmd_t                                       row_cmd;
+  dram_cmd_t                                       row_sent;
+  dram_cmd_t                                       cas_sent;
   dfi_ctrl_t                                       bench_dfi_ctrl;
   dfi_ctrl_t                                       maint_dfi_ctrl;
   dfi_ctrl_t                                       dfi_ctrl;
@@ -131,6 +133,11 @@ module tb_pdc_dfi_maint;
       .row_cmd_i          (row_cmd),
       .cas_cmd_i          (bench_cas),
       .dfi_ctrl_i         (dfi_ctrl),
+      .row_sent_o         (row_sent),
+      .cas_sent_o         (cas_sent),
+      .close_i            ('0),
+      .faw_third_ok_i     ('1),
+      .hold_o             (),
       .rd_fifo_ready_o    (rd_fifo_ready),
       .rd_inflight_empty_o(rd_inflight_empty),
       .wr_fetch_o         (wr_fetch),
@@ -477,6 +484,22 @@ module tb_pdc_dfi_maint;
       last_cke     = cke;
       block_before = rank_block[Ranks-1:0];
     end
+  end
+
+  // ===========================================================================
+  // Command register seen by the timing tracker
+  // ===========================================================================
+
+  // The exported commands are the ones driven one clock earlier
+  dram_cmd_t row_before;
+  dram_cmd_t cas_before;
+
+  always @(posedge clk) begin
+    if (rst_n && $past(rst_n)) begin
+      check(row_sent == row_before && cas_sent == cas_before, "command register export");
+    end
+    row_before <= row_cmd;
+    cas_before <= bench_cas;
   end
 
   // ===========================================================================
@@ -1466,10 +1489,13 @@ module tb_pdc_dfi_maint;
     test_write_timing(4, 2, 9);
     test_write_timing(7, 3, 11);
     test_write_timing(6, 3, 10);
+    test_write_timing(0, 6, 3);
     test_read_timing(13, 1'b0);
     test_read_timing(13, 1'b1);
     test_read_timing(12, 1'b0);
     test_read_timing(12, 1'b1);
+    test_read_timing(0, 1'b0);
+    test_read_timing(1, 1'b0);
     test_capture();
     test_init();
     test_refresh();

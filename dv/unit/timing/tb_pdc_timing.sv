@@ -5,6 +5,7 @@
 module tb_pdc_timing
   import pdc_pkg::*;
   import tb_timing_pkg::*;
+  import pdc_timing_pkg::*;
 #(
     parameter int unsigned DEVICE_WIDTH = 16,
     parameter int unsigned RANKS        = 1
@@ -17,25 +18,59 @@ module tb_pdc_timing
   // Device under test
   // ===========================================================================
 
-  logic      clk;
-  logic      rst_n;
-  cfg_t      cfg;
-  dram_cmd_t row_cmd;
-  dram_cmd_t cas_cmd;
-  legal_t    legal_now;
-  legal_t    legal_next;
+  logic                                 clk;
+  logic                                 rst_n;
+  cfg_t                                 cfg;
+  dram_cmd_t                            row_cmd;
+  dram_cmd_t                            cas_cmd;
+  dram_cmd_t                            row_sent;
+  dram_cmd_t                            cas_sent;
+  hold_t                                hold;
+  close_t                               close;
+  logic      [RanksMax-1:0][Limits-1:0] faw_third_next;
+  legal_t                               legal_now;
+  legal_t                               legal_next;
+
+  // The tracker sees each command one clock after its issue, from the DFI
+  // command register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_sent <= '0;
+      cas_sent <= '0;
+    end else begin
+      row_sent <= row_cmd;
+      cas_sent <= cas_cmd;
+    end
+  end
+
+  // Holds of the command register, as pdc_dfi decodes them
+  pdc_timing_hold #(
+      .DEVICE_WIDTH(DEVICE_WIDTH),
+      .RANKS       (RANKS)
+  ) u_hold (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .close_i       (close),
+      .faw_third_ok_i(faw_third_next),
+      .row_cmd_i     (row_cmd),
+      .cas_cmd_i     (cas_cmd),
+      .hold_o        (hold)
+  );
 
   pdc_timing #(
       .DEVICE_WIDTH(DEVICE_WIDTH),
       .RANKS       (RANKS)
   ) u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .cfg_i       (cfg),
-      .row_cmd_i   (row_cmd),
-      .cas_cmd_i   (cas_cmd),
-      .legal_now_o (legal_now),
-      .legal_next_o(legal_next)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .row_cmd_i       (row_sent),
+      .cas_cmd_i       (cas_sent),
+      .hold_i          (hold),
+      .close_o         (close),
+      .faw_third_next_o(faw_third_next),
+      .legal_now_o     (legal_now),
+      .legal_next_o    (legal_next)
   );
 
   // Shadow-model properties shared with the formal proof

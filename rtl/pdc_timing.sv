@@ -103,7 +103,7 @@ module pdc_timing
     distance[DistMrd]        = int'(cfg_i.mrd);
 
     for (int d = 0; d < int'(Dists); d++) begin
-      distance_d[d] = DistWidth'(distance[d]);
+      distance_d[d] = DistWidth'(unsigned'(distance[d]));
     end
   end
 

@@ -109,9 +109,14 @@ splitting, which the scheduler cannot yet see.
 ---------------------------
 
 Stage 2 of the pick drives ``row_cmd_o`` and ``cas_cmd_o`` combinationally for
-one clock. ``pdc_dfi`` registers them, so a command chosen in clock k is on
-the DFI in clock k + 1 on its ``phase``. ``pdc_timing`` updates its counters
-at the end of clock k.
+one clock. ``pdc_dfi`` registers them in its command register, so a command
+chosen in clock k is on the DFI in clock k + 1 on its ``phase``. The chosen
+commands feed only that register: the encoded command, CKE, the timing holds
+(section 6.2), the read tag push and the enable, ODT and fetch entries of a
+window that starts on the command's own DFI clock. ``pdc_dfi`` exports the
+commands of its register (``row_sent_o``, ``cas_sent_o``) and the holds
+(``hold_o``), and every later window and ``pdc_timing`` load from them at the
+end of clock k + 1.
 
 A read CAS takes phase ``trddata_en mod 2`` and a write CAS takes phase
 ``(tphy_wrlat + tphy_wrdata) mod 2``, so the read enable or the write data
@@ -130,10 +135,9 @@ completes a read-modify-write.
 issued in this clock on that phase breaks no constraint, given every command
 issued in earlier clocks. ``legal_next_o`` gives the same answer for the next
 clock, assuming no command issues in this clock. Both are decoded from
-registered counters only, so neither depends on this clock's commands. A
-counter for distance T that was loaded by a command on phase q holds
-T + q - 2 and counts down by two each clock, saturating at zero. A command on
-phase p is legal when the counter is at most p.
+registers only, the timing counters and the DFI command register, so neither
+depends on this clock's commands. Section 6 gives the counters and the part
+the command register plays.
 
 Every command but MRS and SRX waits tRFC after REF, tZQCS after ZQCS,
 tZQinit after ZQCL, tMOD after MRS and tXS after SRX. MRS waits tMRD after
@@ -144,8 +148,8 @@ RL, WRITE from command + CWL, four memory clocks each) are tRTRS apart in
 command order. WRITE after READ also needs RL + 6 - CWL on any rank. The row
 command and the CAS of one clock must not share a bank, and a rank-wide row
 command must not share the CAS's rank, because neither answer sees the
-other. Loads are registered from ``cfg_i``, so a timing or read DBI change
-takes effect one clock later.
+other. Loads pass two register stages from ``cfg_i``, so a timing or read DBI
+change takes effect two clocks later.
 
 Rank-level answers (``prea``, ``ref_cmd``, ``mrs``, ``zq``, ``sre``, ``srx``)
 cover the rank's timing only. Bank state, such as an open row before REF, is
@@ -159,8 +163,11 @@ from the clock it is seen, including stage-2 candidates already registered.
 A maintenance command is held on ``maint_cmd_valid_o`` and ``maint_cmd_o``
 until ``maint_cmd_ready_i``. The scheduler places it in the row slot of the
 first clock in which it is legal on the row phase, ahead of its own row
-command, and raises ready in that clock. For MRS, ``{bg[0], bank}`` holds the
-register number and ``addr`` the opcode. The maintenance unit precharges a
+command, and raises ready in that clock. Ready arrives late, so it only
+clears the valid register. The maintenance unit registers it and takes its
+next step one clock later, while the command is in the DFI command register.
+For MRS, ``{bg[0], bank}`` holds the register number and ``addr`` the
+opcode. The maintenance unit precharges a
 rank with PREA before REF, MRS, ZQ or SRE.
 
 A pending maintenance command also stops the scheduler's own commands to its
@@ -345,6 +352,9 @@ later.
 6. Timing tracker
 =================
 
+6.1 Counters
+------------
+
 The tracker keeps a counter per constraint and target, listed below.
 
 .. list-table::
@@ -358,13 +368,59 @@ The tracker keeps a counter per constraint and target, listed below.
      - tCCD_L, tRRD_L, write-to-read (CWL + 4 + tWTR_L)
    * - rank
      - tCCD_S, tRRD_S, write-to-read (CWL + 4 + tWTR_S), four-activate window,
-       tRFC, tMRD, tMOD, tZQCS, tZQinit, tXS, tXSDLL or tDLLK before a READ,
-       tCKESR
+       tRFC, tZQCS, tZQinit, tMOD, tMRD, tXS, tXSDLL or tDLLK before a READ,
+       tCKESR, the largest tRAS, tRTP and write recovery of its banks for
+       PREA, tRP of its last PRE or PREA
    * - data bus
      - read-to-write (RL + 4 + 2 - CWL), rank switch (tRTRS)
 
 RL is CL, or CL + 2 with read DBI. An MR0 write with bit A8 set loads the
-rank's READ block with tDLLK.
+rank's READ hold with tDLLK.
+
+Each counter is a ``pdc_timing_count``, loaded by one kind of command with
+one distance T. The counters of a bank sit in ``pdc_timing_bank`` and those of
+a rank in ``pdc_timing_rank``. A counter is loaded from the DFI command
+register, one clock after the issue clock of its command. For a command on
+phase q it takes T + q - 4, floored at zero, and counts down by two each
+clock, saturating at zero. A command on phase p is then legal against the
+counter when the count is at most p in this clock, or at most p + 2 in the
+next. The counter registers these four answers beside its count, so the
+tracker's answers start from flops. A later load of a counter is never below
+what is left of an earlier one, so no counter compares before it loads. The
+four-activate window is a shift of four counters, one per ACT of the rank.
+
+6.2 Command register
+--------------------
+
+The counters hold every command issued two or more clocks before the current
+one. The only other command that can break a constraint is the one issued in
+the previous clock, which is in the DFI command register. Against a register
+command on phase q, a command on phase p is 2 + p - q memory clocks later in
+this clock and 4 + p - q in the next. The pair breaks distance T when
+T + q - 2 > p, or T + q - 2 > p + 2 for the next clock. These flags are
+registered from ``cfg_i`` for every distance, register phase and answer.
+``pdc_timing_hold`` sits in ``pdc_dfi`` beside the command register. It
+selects the flags by the op and phase of each chosen command, qualifies them
+by the command's rank, and registers them as holds per rank with one-hot bank
+and bank-group targets. ``pdc_timing_mask`` then clears the counters' answers
+where a hold hits, a few gates after the registers.
+
+The answers are exact because legality is a conjunction of bounds on the
+distance between two commands, and the counters and the register command
+together cover every earlier command. Two rules are not such bounds. tFAW
+looks four ACTs back, so with an ACT in the register the third ACT in the
+counters decides, and the rank gives its next-clock answer to the hold
+decode. Self-refresh is a state, so a register SRE allows only SRX, tCKESR
+after it, and a register SRX ends the state before its counters are loaded.
+
+A register command blocks every command it constrains only where the distance
+is at least four memory clocks, which is two clocks. The timing registers
+accept every value of their fields (section 11.2 of "Plasencia-DDRC Interface
+Specification"), so tCCD_S, tRRD_S, tRCD, tRP, tRTP, tCKESR and the other
+fields can be programmed below four, and so can the derived distances. At the
+reset timings the write-to-read rank switch, CWL + 4 + tRTRS - RL, is already
+two memory clocks. The flags therefore decide every pair, which keeps the
+answers exact at every accepted value.
 
 7. Maintenance
 ==============
@@ -386,3 +442,9 @@ the in-flight reads drain, the ranks are blocked, PREA is issued, the register
 is written to every rank, tMOD passes, the data modes switch and admission
 restarts. Self-refresh is entered the same way after the drain, with SRE in
 place of the register write, and left when ``CTRL.SR_REQ`` clears.
+
+The handshake with the scheduler is registered, so each step of a sequence
+starts one clock after the scheduler accepted the previous command. The tREFI
+timer reloads from three registered values, tREFI - 2, tREFI - 1 and tREFI,
+chosen by what is left in the timer at the tick, so no adder sits in
+front of it. The ZQCS due flag of a rank is registered as well.

@@ -384,8 +384,9 @@ register, one clock after the issue clock of its command. For a command on
 phase q it takes T + q - 4, floored at zero, and counts down by two each
 clock, saturating at zero. A command on phase p is then legal against the
 counter when the count is at most p in this clock, or at most p + 2 in the
-next. The counter registers these four answers beside its count, so the
-tracker's answers start from flops. A later load of a counter is never below
+next. Each counter gives these four answers for its next count, and the
+tracker combines them per command, bank and phase and registers the result,
+so its answers start from flops. A later load of a counter is never below
 what is left of an earlier one, so no counter compares before it loads. The
 four-activate window is a shift of four counters, one per ACT of the rank.
 
@@ -402,8 +403,8 @@ registered from ``cfg_i`` for every distance, register phase and answer.
 ``pdc_timing_hold`` sits in ``pdc_dfi`` beside the command register. It
 selects the flags by the op and phase of each chosen command, qualifies them
 by the command's rank, and registers them as holds per rank with one-hot bank
-and bank-group targets. ``pdc_timing_mask`` then clears the counters' answers
-where a hold hits, a few gates after the registers.
+and bank-group targets. ``pdc_timing_mask`` then clears the registered
+answers where a hold hits, in about four gates.
 
 The answers are exact because legality is a conjunction of bounds on the
 distance between two commands, and the counters and the register command

@@ -212,10 +212,13 @@ module pdc_timing
 
   // Every counter is loaded by one kind of command with one distance. A later
   // load is then never below what is left of an earlier one, so no counter
-  // compares before it loads. The answers built here cover every command up
-  // to the one before the register command.
-  legal_t                base_now;
-  legal_t                base_next;
+  // compares before it loads. The answers are built from the counters' next
+  // counts and registered, and cover every command up to the one before the
+  // register command.
+  legal_t                base_now_d;
+  legal_t                base_now_q;
+  legal_t                base_next_d;
+  legal_t                base_next_q;
   logic   [RanksMax-1:0] self_refresh;
   logic   [  Limits-1:0] rtw_ok;
 
@@ -232,8 +235,7 @@ module pdc_timing
       .value_i  (cas_load.rtw),
       .limit_i  (cas_load_q[1].rtw),
       .count_o  (),
-      .ok_o     (rtw_ok),
-      .ok_next_o()
+      .ok_next_o(rtw_ok)
   );
 
   for (genvar r = 0; r < RanksMax; r++) begin : g_rank
@@ -282,18 +284,18 @@ module pdc_timing
       assign wr_ok = rank_ok.wr & rtw_ok;
 
       for (genvar p = 0; p < Phases; p++) begin : g_rank_answer
-        assign base_now.prea[r][p]     = rank_ok.prea[p];
-        assign base_now.ref_cmd[r][p]  = rank_ok.block[p] && rank_ok.idle[p];
-        assign base_now.zq[r][p]       = rank_ok.block[p] && rank_ok.idle[p];
-        assign base_now.sre[r][p]      = rank_ok.block[p] && rank_ok.idle[p];
-        assign base_now.mrs[r][p]      = rank_ok.mrs[p] && rank_ok.idle[p];
-        assign base_now.srx[r][p]      = rank_ok.srx[p];
-        assign base_next.prea[r][p]    = rank_ok.prea[Phases+p];
-        assign base_next.ref_cmd[r][p] = rank_ok.block[Phases+p] && rank_ok.idle[Phases+p];
-        assign base_next.zq[r][p]      = rank_ok.block[Phases+p] && rank_ok.idle[Phases+p];
-        assign base_next.sre[r][p]     = rank_ok.block[Phases+p] && rank_ok.idle[Phases+p];
-        assign base_next.mrs[r][p]     = rank_ok.mrs[Phases+p] && rank_ok.idle[Phases+p];
-        assign base_next.srx[r][p]     = rank_ok.srx[Phases+p];
+        assign base_now_d.prea[r][p]     = rank_ok.prea[p];
+        assign base_now_d.ref_cmd[r][p]  = rank_ok.block[p] && rank_ok.idle[p];
+        assign base_now_d.zq[r][p]       = rank_ok.block[p] && rank_ok.idle[p];
+        assign base_now_d.sre[r][p]      = rank_ok.block[p] && rank_ok.idle[p];
+        assign base_now_d.mrs[r][p]      = rank_ok.mrs[p] && rank_ok.idle[p];
+        assign base_now_d.srx[r][p]      = rank_ok.srx[p];
+        assign base_next_d.prea[r][p]    = rank_ok.prea[Phases+p];
+        assign base_next_d.ref_cmd[r][p] = rank_ok.block[Phases+p] && rank_ok.idle[Phases+p];
+        assign base_next_d.zq[r][p]      = rank_ok.block[Phases+p] && rank_ok.idle[Phases+p];
+        assign base_next_d.sre[r][p]     = rank_ok.block[Phases+p] && rank_ok.idle[Phases+p];
+        assign base_next_d.mrs[r][p]     = rank_ok.mrs[Phases+p] && rank_ok.idle[Phases+p];
+        assign base_next_d.srx[r][p]     = rank_ok.srx[Phases+p];
       end
 
       // -----------------------------------------------------------------------
@@ -320,8 +322,7 @@ module pdc_timing
               .value_i  (cas_load.ccd_l),
               .limit_i  (cas_load_q[1].ccd_l),
               .count_o  (),
-              .ok_o     (ccd_l_ok),
-              .ok_next_o()
+              .ok_next_o(ccd_l_ok)
           );
 
           pdc_timing_count #(
@@ -333,8 +334,7 @@ module pdc_timing
               .value_i  (row_load.rrd_l),
               .limit_i  (row_load_q[1].rrd_l),
               .count_o  (),
-              .ok_o     (rrd_l_ok),
-              .ok_next_o()
+              .ok_next_o(rrd_l_ok)
           );
 
           pdc_timing_count #(
@@ -346,8 +346,7 @@ module pdc_timing
               .value_i  (cas_load.wtr_l),
               .limit_i  (cas_load_q[1].wtr_l),
               .count_o  (),
-              .ok_o     (wtr_l_ok),
-              .ok_next_o()
+              .ok_next_o(wtr_l_ok)
           );
 
           // -------------------------------------------------------------------
@@ -396,28 +395,28 @@ module pdc_timing
             assign bank_wr_ok = wr_ok & ccd_l_ok & bank_cas_ok;
 
             for (genvar p = 0; p < Phases; p++) begin : g_answer
-              assign base_now.act[Id][p]  = act_ok[p];
-              assign base_now.pre[Id][p]  = pre_ok[p];
-              assign base_now.rd[Id][p]   = rd_ok[p];
-              assign base_now.wr[Id][p]   = bank_wr_ok[p];
-              assign base_next.act[Id][p] = act_ok[Phases+p];
-              assign base_next.pre[Id][p] = pre_ok[Phases+p];
-              assign base_next.rd[Id][p]  = rd_ok[Phases+p];
-              assign base_next.wr[Id][p]  = bank_wr_ok[Phases+p];
+              assign base_now_d.act[Id][p]  = act_ok[p];
+              assign base_now_d.pre[Id][p]  = pre_ok[p];
+              assign base_now_d.rd[Id][p]   = rd_ok[p];
+              assign base_now_d.wr[Id][p]   = bank_wr_ok[p];
+              assign base_next_d.act[Id][p] = act_ok[Phases+p];
+              assign base_next_d.pre[Id][p] = pre_ok[Phases+p];
+              assign base_next_d.rd[Id][p]  = rd_ok[Phases+p];
+              assign base_next_d.wr[Id][p]  = bank_wr_ok[Phases+p];
             end
           end
         end else begin : g_group_absent
           for (genvar b = 0; b < BanksPerGroup; b++) begin : g_bank
             localparam int unsigned Id = (r << (BgWidth + BankWidth)) | (g << BankWidth) | b;
 
-            assign base_now.act[Id]  = '0;
-            assign base_now.pre[Id]  = '0;
-            assign base_now.rd[Id]   = '0;
-            assign base_now.wr[Id]   = '0;
-            assign base_next.act[Id] = '0;
-            assign base_next.pre[Id] = '0;
-            assign base_next.rd[Id]  = '0;
-            assign base_next.wr[Id]  = '0;
+            assign base_now_d.act[Id]  = '0;
+            assign base_now_d.pre[Id]  = '0;
+            assign base_now_d.rd[Id]   = '0;
+            assign base_now_d.wr[Id]   = '0;
+            assign base_next_d.act[Id] = '0;
+            assign base_next_d.pre[Id] = '0;
+            assign base_next_d.rd[Id]  = '0;
+            assign base_next_d.wr[Id]  = '0;
           end
         end
       end
@@ -425,34 +424,66 @@ module pdc_timing
       for (genvar i = 0; i < BankGroupsMax * BanksPerGroup; i++) begin : g_bank
         localparam int unsigned Id = (r << (BgWidth + BankWidth)) | i;
 
-        assign base_now.act[Id]  = '0;
-        assign base_now.pre[Id]  = '0;
-        assign base_now.rd[Id]   = '0;
-        assign base_now.wr[Id]   = '0;
-        assign base_next.act[Id] = '0;
-        assign base_next.pre[Id] = '0;
-        assign base_next.rd[Id]  = '0;
-        assign base_next.wr[Id]  = '0;
+        assign base_now_d.act[Id]  = '0;
+        assign base_now_d.pre[Id]  = '0;
+        assign base_now_d.rd[Id]   = '0;
+        assign base_now_d.wr[Id]   = '0;
+        assign base_next_d.act[Id] = '0;
+        assign base_next_d.pre[Id] = '0;
+        assign base_next_d.rd[Id]  = '0;
+        assign base_next_d.wr[Id]  = '0;
       end
 
-      assign base_now.prea[r]     = '0;
-      assign base_now.ref_cmd[r]  = '0;
-      assign base_now.mrs[r]      = '0;
-      assign base_now.zq[r]       = '0;
-      assign base_now.sre[r]      = '0;
-      assign base_now.srx[r]      = '0;
-      assign base_next.prea[r]    = '0;
-      assign base_next.ref_cmd[r] = '0;
-      assign base_next.mrs[r]     = '0;
-      assign base_next.zq[r]      = '0;
-      assign base_next.sre[r]     = '0;
-      assign base_next.srx[r]     = '0;
-      assign self_refresh[r]      = 1'b0;
-      assign faw_third_next_o[r]  = '0;
+      assign base_now_d.prea[r]     = '0;
+      assign base_now_d.ref_cmd[r]  = '0;
+      assign base_now_d.mrs[r]      = '0;
+      assign base_now_d.zq[r]       = '0;
+      assign base_now_d.sre[r]      = '0;
+      assign base_now_d.srx[r]      = '0;
+      assign base_next_d.prea[r]    = '0;
+      assign base_next_d.ref_cmd[r] = '0;
+      assign base_next_d.mrs[r]     = '0;
+      assign base_next_d.zq[r]      = '0;
+      assign base_next_d.sre[r]     = '0;
+      assign base_next_d.srx[r]     = '0;
+      assign self_refresh[r]        = 1'b0;
+      assign faw_third_next_o[r]    = '0;
     end
   end
 
   // verilator lint_on PINCONNECTEMPTY
+
+  // Answers after reset, with every counter at zero
+  function automatic legal_t reset_answers();
+    legal_t answers;
+    answers = '0;
+    for (int unsigned r = 0; r < RANKS; r++) begin
+      answers.prea[r]    = '1;
+      answers.ref_cmd[r] = '1;
+      answers.mrs[r]     = '1;
+      answers.zq[r]      = '1;
+      answers.sre[r]     = '1;
+      for (int unsigned i = 0; i < BankGroups * BanksPerGroup; i++) begin
+        answers.act[(r<<(BgWidth+BankWidth))|i] = '1;
+        answers.pre[(r<<(BgWidth+BankWidth))|i] = '1;
+        answers.rd[(r<<(BgWidth+BankWidth))|i]  = '1;
+        answers.wr[(r<<(BgWidth+BankWidth))|i]  = '1;
+      end
+    end
+    return answers;
+  endfunction
+
+  localparam legal_t ResetAnswers = reset_answers();
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_now_q  <= ResetAnswers;
+      base_next_q <= ResetAnswers;
+    end else begin
+      base_now_q  <= base_now_d;
+      base_next_q <= base_next_d;
+    end
+  end
 
   // ===========================================================================
   // Register command
@@ -465,8 +496,8 @@ module pdc_timing
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .hold_i        (hold_i),
-      .base_now_i    (base_now),
-      .base_next_i   (base_next),
+      .base_now_i    (base_now_q),
+      .base_next_i   (base_next_q),
       .self_refresh_i(self_refresh),
       .legal_now_o   (legal_now_o),
       .legal_next_o  (legal_next_o)

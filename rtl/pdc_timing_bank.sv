@@ -44,8 +44,7 @@ module pdc_timing_bank
       .value_i  (row_load_i.rcd),
       .limit_i  (row_limit_i.rcd),
       .count_o  (),
-      .ok_o     (cas_ok_o),
-      .ok_next_o()
+      .ok_next_o(cas_ok_o)
   );
 
   pdc_timing_count #(
@@ -57,8 +56,7 @@ module pdc_timing_bank
       .value_i  (row_load_i.ras),
       .limit_i  (row_limit_i.ras),
       .count_o  (),
-      .ok_o     (ras_ok),
-      .ok_next_o()
+      .ok_next_o(ras_ok)
   );
 
   pdc_timing_count #(
@@ -70,8 +68,7 @@ module pdc_timing_bank
       .value_i  (row_load_i.rc),
       .limit_i  (row_limit_i.rc),
       .count_o  (),
-      .ok_o     (rc_ok),
-      .ok_next_o()
+      .ok_next_o(rc_ok)
   );
 
   pdc_timing_count #(
@@ -83,8 +80,7 @@ module pdc_timing_bank
       .value_i  (row_load_i.rp),
       .limit_i  (row_limit_i.rp),
       .count_o  (),
-      .ok_o     (rp_ok),
-      .ok_next_o()
+      .ok_next_o(rp_ok)
   );
 
   pdc_timing_count #(
@@ -96,8 +92,7 @@ module pdc_timing_bank
       .value_i  (cas_load_i.rtp),
       .limit_i  (cas_limit_i.rtp),
       .count_o  (),
-      .ok_o     (rtp_ok),
-      .ok_next_o()
+      .ok_next_o(rtp_ok)
   );
 
   pdc_timing_count #(
@@ -109,8 +104,7 @@ module pdc_timing_bank
       .value_i  (cas_load_i.wrec),
       .limit_i  (cas_limit_i.wrec),
       .count_o  (),
-      .ok_o     (wrec_ok),
-      .ok_next_o()
+      .ok_next_o(wrec_ok)
   );
 
   // verilator lint_on PINCONNECTEMPTY

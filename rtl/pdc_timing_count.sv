@@ -16,7 +16,7 @@ module pdc_timing_count #(
     input  logic [ Width-1:0] limit_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [ Width-1:0] count_o,
-    output logic [Limits-1:0] ok_o,
+    // Bit k: the count of the next clock is at most k
     output logic [Limits-1:0] ok_next_o
 );
 
@@ -26,7 +26,6 @@ module pdc_timing_count #(
 
   logic [ Width-1:0] count_q;
   logic [ Width-1:0] count_d;
-  logic [Limits-1:0] ok_q;
   logic [Limits-1:0] ok_d;
 
   // One controller clock is two memory clocks
@@ -37,8 +36,8 @@ module pdc_timing_count #(
     end
   end
 
-  // Bit k holds count <= k for the next clock. The unloaded case compares
-  // the running count against k + 2, so no subtract sits before the compare.
+  // The unloaded case compares the running count against k + 2, so no
+  // subtract sits before the compare
   always_comb begin
     for (int unsigned k = 0; k < Limits; k++) begin
       ok_d[k] = load_i ? (32'(value_i) <= k) : (32'(count_q) <= k + 2);
@@ -48,21 +47,16 @@ module pdc_timing_count #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-      ok_q    <= '1;
     end else begin
       count_q <= count_d;
-      ok_q    <= ok_d;
     end
   end
 
   assign count_o   = count_q;
-  assign ok_o      = ok_q;
   assign ok_next_o = ok_d;
 
   `PDC_ASSERT(CountWithinLimit, count_q <= limit_i)
-
-  for (genvar k = 0; k < Limits; k++) begin : g_check
-    `PDC_ASSERT(OkMatchesCount, ok_q[k] == (32'(count_q) <= k))
-  end
+  `PDC_ASSERT(NextMatchesCount,
+              ok_d == {32'(count_d) <= 3, 32'(count_d) <= 2, 32'(count_d) <= 1, count_d == '0})
 
 endmodule

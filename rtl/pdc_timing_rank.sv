@@ -32,7 +32,7 @@ module pdc_timing_rank
   logic [FawDepth-2:0][FawWidth-1:0] faw_count;
   logic [FawDepth-1:0][FawWidth-1:0] faw_value;
   logic [FawDepth-1:0][  Limits-1:0] faw_ok;
-  logic [FawDepth-2:0][  Limits-1:0] faw_ok_next;
+  logic                              self_refresh_d;
   logic [  Limits-1:0]               rfc_ok;
   logic [  Limits-1:0]               zqcs_ok;
   logic [  Limits-1:0]               zqinit_ok;
@@ -71,8 +71,7 @@ module pdc_timing_rank
       .value_i  (row_load_i.rfc),
       .limit_i  (row_limit_i.rfc),
       .count_o  (),
-      .ok_o     (rfc_ok),
-      .ok_next_o()
+      .ok_next_o(rfc_ok)
   );
 
   pdc_timing_count #(
@@ -84,8 +83,7 @@ module pdc_timing_rank
       .value_i  (row_load_i.zqcs),
       .limit_i  (row_limit_i.zqcs),
       .count_o  (),
-      .ok_o     (zqcs_ok),
-      .ok_next_o()
+      .ok_next_o(zqcs_ok)
   );
 
   pdc_timing_count #(
@@ -97,8 +95,7 @@ module pdc_timing_rank
       .value_i  (row_load_i.zqinit),
       .limit_i  (row_limit_i.zqinit),
       .count_o  (),
-      .ok_o     (zqinit_ok),
-      .ok_next_o()
+      .ok_next_o(zqinit_ok)
   );
 
   pdc_timing_count #(
@@ -110,8 +107,7 @@ module pdc_timing_rank
       .value_i  (row_load_i.mod),
       .limit_i  (row_limit_i.mod),
       .count_o  (),
-      .ok_o     (mod_ok),
-      .ok_next_o()
+      .ok_next_o(mod_ok)
   );
 
   pdc_timing_count #(
@@ -123,8 +119,7 @@ module pdc_timing_rank
       .value_i  (row_load_i.mrd),
       .limit_i  (row_limit_i.mrd),
       .count_o  (),
-      .ok_o     (mrd_ok),
-      .ok_next_o()
+      .ok_next_o(mrd_ok)
   );
 
   pdc_timing_count #(
@@ -136,8 +131,7 @@ module pdc_timing_rank
       .value_i  (row_load_i.xs),
       .limit_i  (row_limit_i.xs),
       .count_o  (),
-      .ok_o     (xs_ok),
-      .ok_next_o()
+      .ok_next_o(xs_ok)
   );
 
   assign block_ok = rfc_ok & zqcs_ok & zqinit_ok & mod_ok & xs_ok;
@@ -155,8 +149,7 @@ module pdc_timing_rank
       .value_i  (row_load_i.rrd_s),
       .limit_i  (row_limit_i.rrd_s),
       .count_o  (),
-      .ok_o     (rrd_s_ok),
-      .ok_next_o()
+      .ok_next_o(rrd_s_ok)
   );
 
   // Entry i holds the ACT i activates back, so a new ACT moves each on
@@ -175,8 +168,7 @@ module pdc_timing_rank
         .value_i  (faw_value[i]),
         .limit_i  (row_limit_i.faw),
         .count_o  (faw_count[i]),
-        .ok_o     (faw_ok[i]),
-        .ok_next_o(faw_ok_next[i])
+        .ok_next_o(faw_ok[i])
     );
   end
 
@@ -189,8 +181,7 @@ module pdc_timing_rank
       .value_i  (faw_value[FawDepth-1]),
       .limit_i  (row_limit_i.faw),
       .count_o  (),
-      .ok_o     (faw_ok[FawDepth-1]),
-      .ok_next_o()
+      .ok_next_o(faw_ok[FawDepth-1])
   );
 
   // ===========================================================================
@@ -208,8 +199,7 @@ module pdc_timing_rank
       .value_i  (row_load_i.rp),
       .limit_i  (row_limit_i.rp),
       .count_o  (),
-      .ok_o     (rp_ok),
-      .ok_next_o()
+      .ok_next_o(rp_ok)
   );
 
   pdc_timing_count #(
@@ -221,8 +211,7 @@ module pdc_timing_rank
       .value_i  (row_load_i.ras),
       .limit_i  (row_limit_i.ras),
       .count_o  (),
-      .ok_o     (ras_ok),
-      .ok_next_o()
+      .ok_next_o(ras_ok)
   );
 
   pdc_timing_count #(
@@ -234,8 +223,7 @@ module pdc_timing_rank
       .value_i  (cas_load_i.rtp),
       .limit_i  (cas_limit_i.rtp),
       .count_o  (),
-      .ok_o     (rtp_ok),
-      .ok_next_o()
+      .ok_next_o(rtp_ok)
   );
 
   pdc_timing_count #(
@@ -247,8 +235,7 @@ module pdc_timing_rank
       .value_i  (cas_load_i.wrec),
       .limit_i  (cas_limit_i.wrec),
       .count_o  (),
-      .ok_o     (wrec_ok),
-      .ok_next_o()
+      .ok_next_o(wrec_ok)
   );
 
   // ===========================================================================
@@ -264,8 +251,7 @@ module pdc_timing_rank
       .value_i  (cas_load_i.ccd_s),
       .limit_i  (cas_limit_i.ccd_s),
       .count_o  (),
-      .ok_o     (ccd_s_ok),
-      .ok_next_o()
+      .ok_next_o(ccd_s_ok)
   );
 
   pdc_timing_count #(
@@ -277,8 +263,7 @@ module pdc_timing_rank
       .value_i  (cas_load_i.wtr_s),
       .limit_i  (cas_limit_i.wtr_s),
       .count_o  (),
-      .ok_o     (wtr_s_ok),
-      .ok_next_o()
+      .ok_next_o(wtr_s_ok)
   );
 
   // READ holds after a DLL reset and after self-refresh exit
@@ -291,8 +276,7 @@ module pdc_timing_rank
       .value_i  (row_load_i.dllk),
       .limit_i  (row_limit_i.dllk),
       .count_o  (),
-      .ok_o     (dllk_ok),
-      .ok_next_o()
+      .ok_next_o(dllk_ok)
   );
 
   pdc_timing_count #(
@@ -304,8 +288,7 @@ module pdc_timing_rank
       .value_i  (row_load_i.xsdll),
       .limit_i  (row_limit_i.xsdll),
       .count_o  (),
-      .ok_o     (xsdll_ok),
-      .ok_next_o()
+      .ok_next_o(xsdll_ok)
   );
 
   // Rank switch on the data bus, between the data windows of two ranks
@@ -324,8 +307,7 @@ module pdc_timing_rank
         .value_i  (cas_load_i.switch_same),
         .limit_i  (cas_limit_i.switch_same),
         .count_o  (),
-        .ok_o     (rd_after_rd_ok),
-        .ok_next_o()
+        .ok_next_o(rd_after_rd_ok)
     );
 
     pdc_timing_count #(
@@ -337,8 +319,7 @@ module pdc_timing_rank
         .value_i  (cas_load_i.switch_rtw),
         .limit_i  (cas_limit_i.switch_rtw),
         .count_o  (),
-        .ok_o     (wr_after_rd_ok),
-        .ok_next_o()
+        .ok_next_o(wr_after_rd_ok)
     );
 
     pdc_timing_count #(
@@ -350,8 +331,7 @@ module pdc_timing_rank
         .value_i  (cas_load_i.switch_same),
         .limit_i  (cas_limit_i.switch_same),
         .count_o  (),
-        .ok_o     (wr_after_wr_ok),
-        .ok_next_o()
+        .ok_next_o(wr_after_wr_ok)
     );
 
     pdc_timing_count #(
@@ -363,8 +343,7 @@ module pdc_timing_rank
         .value_i  (cas_load_i.switch_wtr),
         .limit_i  (cas_limit_i.switch_wtr),
         .count_o  (),
-        .ok_o     (rd_after_wr_ok),
-        .ok_next_o()
+        .ok_next_o(rd_after_wr_ok)
     );
 
     assign switch_rd_ok = rd_after_rd_ok & rd_after_wr_ok;
@@ -387,19 +366,25 @@ module pdc_timing_rank
       .value_i  (row_load_i.ckesr),
       .limit_i  (row_limit_i.ckesr),
       .count_o  (),
-      .ok_o     (ckesr_ok),
-      .ok_next_o()
+      .ok_next_o(ckesr_ok)
   );
 
   // verilator lint_on PINCONNECTEMPTY
 
+  always_comb begin
+    self_refresh_d = self_refresh_q;
+    if (cmd_i.sre) begin
+      self_refresh_d = 1'b1;
+    end else if (cmd_i.srx) begin
+      self_refresh_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       self_refresh_q <= 1'b0;
-    end else if (cmd_i.sre) begin
-      self_refresh_q <= 1'b1;
-    end else if (cmd_i.srx) begin
-      self_refresh_q <= 1'b0;
+    end else begin
+      self_refresh_q <= self_refresh_d;
     end
   end
 
@@ -415,11 +400,11 @@ module pdc_timing_rank
           wr: block_ok & ccd_s_ok & switch_wr_ok,
           prea: block_ok & ras_ok & rtp_ok & wrec_ok,
           idle: rp_ok,
-          srx: self_refresh_q ? ckesr_ok : '0
+          srx: self_refresh_d ? ckesr_ok : '0
       };
 
   assign self_refresh_o = self_refresh_q;
-  assign faw_third_next_o = faw_ok_next[FawDepth-2];
+  assign faw_third_next_o = faw_ok[FawDepth-2];
 
   `PDC_ASSERT(FawOrdered, faw_count[1] <= faw_count[0] && faw_count[2] <= faw_count[1])
   `PDC_ASSERT(SelfRefreshEdges, !(cmd_i.sre && cmd_i.srx))

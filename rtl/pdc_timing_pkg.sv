@@ -155,6 +155,35 @@ package pdc_timing_pkg;
   // close for a command at limit k
   typedef logic [Dists-1:0][Phases-1:0][Limits-1:0] close_t;
 
+  // What one register command holds off in every scope it can share with an
+  // answer, before its target is known
+  typedef struct packed {
+    logic [Limits-1:0] any;
+    logic [Limits-1:0] act;
+    logic [Limits-1:0] prea;
+    logic [Limits-1:0] rd;
+    logic [Limits-1:0] rd_dll;
+    logic [Limits-1:0] idle;
+    logic [Limits-1:0] mrs;
+    logic [Limits-1:0] srx_after_sre;
+    logic [Limits-1:0] group_act;
+    logic [Limits-1:0] bank_act;
+    logic [Limits-1:0] bank_pre;
+    logic [Limits-1:0] bank_cas;
+  } row_hold_t;
+
+  typedef struct packed {
+    logic [Limits-1:0] here_rd;
+    logic [Limits-1:0] here_wr;
+    logic [Limits-1:0] here_prea;
+    logic [Limits-1:0] other_rd;
+    logic [Limits-1:0] other_wr;
+    logic [Limits-1:0] any_wr;
+    logic [Limits-1:0] group_rd;
+    logic [Limits-1:0] group_wr;
+    logic [Limits-1:0] bank_pre;
+  } cas_hold_t;
+
   // What the register commands hold off, decoded ahead of the register. Rank
   // fields already carry the command's rank, while group and bank holds are
   // kept once and applied through the one-hot targets.

@@ -3,8 +3,9 @@
 # draw.sh : draw mutant lines of one unit into the table
 # =============================================================================
 # Usage: draw.sh UNIT TEST COUNT SEED FILE...
-# Half of the rows, rounded up, come from control lines. Rows are appended to
-# mutants.tsv and never rewritten.
+# Half of the rows, rounded up, come from control lines, or all of them from
+# the kind named in DRAW_KIND. Rows are appended to mutants.tsv and never
+# rewritten.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -71,5 +72,10 @@ draw() {
   done < <(candidates | shuf --random-source=<(random_source "$seed-$kind"))
 }
 
-draw control $(((count + 1) / 2))
-draw data $((count / 2))
+case ${DRAW_KIND:-} in
+  control | data) draw "$DRAW_KIND" "$count" ;;
+  *)
+    draw control $(((count + 1) / 2))
+    draw data $((count / 2))
+    ;;
+esac

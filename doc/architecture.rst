@@ -100,10 +100,15 @@ room for all of its bursts, and a best-effort read only while more than
 Before a write line is admitted, ``map_arb`` drives its burst-0 address on
 ``wr_lookup_o`` with ``wr_lookup_valid_o``. ``pdc_sched`` compares it in the
 same clock with every valid write entry on rank, bank group, bank, row and the
-column bits above the burst index, and returns ``wr_lookup_hit_o``. A hit
-holds the line and marks every matching entry urgent for as long as the lookup
+column bits above the burst index, and returns ``wr_lookup_hit_o``. Every
+matching entry is urgent in the next clock, for each clock in which the lookup
 is presented. ``map_arb`` also compares the line against the write line it is
-splitting, which the scheduler cannot yet see.
+splitting, which the scheduler cannot yet see. A line that hits is held or
+parked as section 4.3 describes.
+
+``map_arb`` also receives ``cas_cmd_o`` of the scheduler and registers the
+rank, bank group, bank and column of every WRITE, which is the only use it
+makes of that bus.
 
 3.3 sched to timing and dfi
 ---------------------------
@@ -270,11 +275,73 @@ group is two bits on x8, and the rank bit is present only with two ranks.
 At most one write per line is queued, so every hazard resolves against one
 entry. A read that matches a queued write burst depends on it, is not
 eligible for its CAS until that WRITE has issued, and makes the write urgent.
-A second write to a queued line stays unanswered in its port buffer until the
-queued write has issued its WRITE. A write meeting a queued read needs no
-action, because AXI leaves that order free. The read's dependency is settled
-in the clock after its queue write, before it can reach stage 2 as a CAS.
+A write meeting a queued read needs no action, because AXI leaves that order
+free. The read's dependency is settled in the clock after its queue write,
+before it can reach stage 2 as a CAS. Reads never enter the write lookup, so
+no write line held in ``map_arb`` delays a read.
 
+Write lines reach the queue through two stages of ``map_arb``. The lookup
+stage takes one line from a round-robin pick among the ports and presents its
+lookup. The write stage takes the line when the lookup misses and writes its
+bursts into the queue. A lookup hits when the scheduler holds a write of the
+line or the write stage holds a line with the same address. A line that hits
+is neither queued nor answered, and what happens to it depends on whether
+another port has a write line waiting for the lookup stage, as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lookup
+     - Another port waiting
+     - Line in the lookup stage
+   * - miss, write stage free in the next clock
+     - either
+     - moves to the write stage
+   * - miss, write stage busy
+     - either
+     - stays
+   * - hit
+     - no
+     - stays and is presented again, so the queued write stays urgent
+   * - hit
+     - yes
+     - is parked, and the pick fills the lookup stage in the same clock
+
+A port waits for the lookup stage when it presents a write line, is not
+parked, and owns neither stage. The pick takes such ports first. When there
+are none and the lookup stage is free, it takes a parked port, so a parked
+line is looked up again whenever the stage would otherwise be idle. Both
+choices rotate in one round-robin order.
+
+Each port has one park bit. A parked line stays on its port's request channel
+with valid set, so that port's later writes wait behind it in the port and B
+order is kept. No other port waits for it. ``map_arb`` registers the rank,
+bank group, bank and column of every WRITE the scheduler issues and compares
+them in the next clock with the mapped address of every parked port, on the
+column bits above the burst index. A match clears the park bit, and the port
+then waits for the lookup stage like any other. Its repeated lookup misses if
+the twin has gone, or parks the line again while bursts of the twin or a
+newer write of the line are still queued. The row is not compared, because
+the CAS does not carry it, so a WRITE to the same column of another row clears
+a park bit for nothing and costs one lookup. The mapped addresses of parked
+ports are taken from the request channel every clock, so a map change made in
+self-refresh applies to them.
+
+No parked line misses the WRITE it waits for. A lookup in clock k sees the
+entries valid at the start of clock k and the lines in the write stage and in
+the scheduler's allocation register, and each of these issues its WRITE in
+clock k or later. A WRITE of clock j is compared in clock j + 1 with the park
+bits, which by then include a line parked in clock k, for every j at or after
+k.
+
+Two ports parked on one line are released by the same WRITE. One of them is
+picked first and reaches the write stage, and the lookup of the other then
+hits it there or in the queue and parks it again. The queued write of a
+parked line is urgent only in the clocks in which a lookup of its line is
+presented, so while other ports keep the lookup stage busy it drains under
+the watermarks and age limits. While admission is stopped the pick takes no
+line, and WRITEs still release parked ports, which are picked once admission
+restarts.
 5. Scheduling
 =============
 

@@ -33,7 +33,10 @@ module pdc_map_arb
     // Same-line write lookup
     output logic       wr_lookup_valid_o,
     output dram_addr_t wr_lookup_o,
-    input  logic       wr_lookup_hit_i
+    input  logic       wr_lookup_hit_i,
+
+    // Issued column command, for the release of parked writes
+    input dram_cmd_t cas_cmd_i
 );
 
   `include "pdc_assert.svh"
@@ -138,9 +141,23 @@ module pdc_map_arb
     return result;
   endfunction
 
-  // Only the map, real-time and reserve fields of the configuration are read here
+  // A parked line is released by a WRITE to its column. The CAS carries no
+  // row, so a WRITE to another row of that column releases it too.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic column_match(
+      input dram_addr_t addr, input logic [RankWidth-1:0] rank, input logic [BgWidth-1:0] bg,
+      input logic [BankWidth-1:0] bank, input logic [LineColBits-1:0] col);
+    return (addr.rank == rank) && (addr.bg == bg) && (addr.bank == bank) &&
+        (addr.col[BurstColWidth-1-:LineColBits] == col);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Only the map, real-time and reserve fields of the configuration, and the
+  // WRITE fields of the CAS, are read here
   logic unused_cfg;
+  logic unused_cas;
   assign unused_cfg = ^cfg_i;
+  assign unused_cas = ^cas_cmd_i;
 
   // ===========================================================================
   // State
@@ -173,6 +190,15 @@ module pdc_map_arb
   dram_addr_t                       wb_addr_q;
   logic         [BurstIdxWidth-1:0] wb_burst_q;
   logic         [BurstIdxWidth-1:0] wb_burst_d;
+
+  // Parked write lines and the last WRITE issued
+  logic         [        PORTS-1:0] park_q;
+  logic         [        PORTS-1:0] park_d;
+  logic                             issue_valid_q;
+  logic         [    RankWidth-1:0] issue_rank_q;
+  logic         [      BgWidth-1:0] issue_bg_q;
+  logic         [    BankWidth-1:0] issue_bank_q;
+  logic         [  LineColBits-1:0] issue_col_q;
 
   // Arbitration
   logic         [        PORTS-1:0] rd_above_q;
@@ -280,18 +306,22 @@ module pdc_map_arb
   // Write path
   // ===========================================================================
 
-  // Ports whose line is already held here are left out of the pick.
+  logic [PORTS-1:0] wr_fresh;
   logic [PORTS-1:0] wr_cand;
   logic [PORTS-1:0] wr_pick;
+  logic [PORTS-1:0] wake;
   logic             wr_last;
   logic             wb_free;
   logic             lk_same_line;
   logic             lk_hit;
   logic             lk_move;
+  logic             lk_park;
   logic             lk_capture;
 
-  assign wr_cand = wr_req_valid_i & ~(lk_valid_q ? lk_grant_q : '0) &
+  // Parked ports are picked only when no other port waits
+  assign wr_fresh = wr_req_valid_i & ~park_q & ~(lk_valid_q ? lk_grant_q : '0) &
       ~(wb_valid_q ? wb_grant_q : '0);
+  assign wr_cand = (|wr_fresh) ? wr_fresh : (wr_req_valid_i & park_q);
   assign wr_pick = rr_pick(wr_cand, wr_above_q);
 
   assign wr_last = (BurstsPerLine == 1) ? wr_go : (wr_splitting && (wb_burst_q == LastBurst));
@@ -302,10 +332,35 @@ module pdc_map_arb
   assign lk_same_line = lk_req_q.line[LineBits-1:0] == wb_req_q.line[LineBits-1:0];
   assign lk_hit = wr_lookup_hit_i || (wb_valid_q && lk_same_line);
   assign lk_move = lk_valid_q && !lk_hit && wb_free;
-  assign lk_capture = admit_en_i && (!lk_valid_q || lk_move) && (|wr_cand);
+  assign lk_park = lk_valid_q && lk_hit && admit_en_i && (|wr_fresh);
+  assign lk_capture = admit_en_i && (!lk_valid_q || lk_move || lk_park) && (|wr_cand);
 
   always_comb begin
-    lk_valid_d = lk_valid_q && !lk_move;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      wake[p] = park_q[p] && issue_valid_q && column_match(
+        map_line(
+          wr_req_i[p].line, cfg_i.map_mode
+        ),
+        issue_rank_q,
+        issue_bg_q,
+        issue_bank_q,
+        issue_col_q
+      );
+    end
+  end
+
+  always_comb begin
+    park_d = park_q & ~wake;
+    if (lk_capture) begin
+      park_d = park_d & ~wr_pick;
+    end
+    if (lk_park) begin
+      park_d = park_d | lk_grant_q;
+    end
+  end
+
+  always_comb begin
+    lk_valid_d = lk_valid_q && !lk_move && !lk_park;
     lk_grant_d = lk_grant_q;
     lk_req_d   = lk_req_q;
     if (lk_capture) begin
@@ -402,6 +457,8 @@ module pdc_map_arb
       rd_above_q       <= '0;
       wr_above_q       <= '0;
       wr_turn_q        <= 1'b0;
+      park_q           <= '0;
+      issue_valid_q    <= 1'b0;
     end else begin
       rd_burst_q       <= rd_burst_d;
       rd_split_grant_q <= rd_split_grant_d;
@@ -413,6 +470,8 @@ module pdc_map_arb
       rd_above_q       <= rd_above_d;
       wr_above_q       <= wr_above_d;
       wr_turn_q        <= wr_turn_d;
+      park_q           <= park_d;
+      issue_valid_q    <= cas_cmd_i.valid && (cas_cmd_i.op == CMD_WR);
     end
   end
 
@@ -425,6 +484,13 @@ module pdc_map_arb
     lk_addr_q  <= map_line(lk_req_d.line, cfg_i.map_mode);
     wb_req_q   <= wb_req_d;
     wb_addr_q  <= map_line(wb_req_d.line, cfg_i.map_mode);
+  end
+
+  always_ff @(posedge clk_i) begin
+    issue_rank_q <= cas_cmd_i.rank;
+    issue_bg_q   <= cas_cmd_i.bg;
+    issue_bank_q <= cas_cmd_i.bank;
+    issue_col_q  <= cas_cmd_i.addr[3+BurstColWidth-1-:LineColBits];
   end
 
   // ===========================================================================
@@ -471,9 +537,9 @@ module pdc_map_arb
   `PDC_ASSERT(ReserveKept,
               be_go |-> (CountSumWidth'(rq_count_i) + CountSumWidth'(cfg_i.rt_reserve)) < RoomLimit)
 
-  // A held lookup stays presented unchanged
-  `PDC_ASSERT(LookupHeld, lk_valid_q && lk_hit |=> lk_valid_q && $stable(lk_req_q) && $stable
-                          (lk_grant_q))
+  // A held lookup stays presented unchanged unless it is parked
+  `PDC_ASSERT(LookupHeld, lk_valid_q && lk_hit && !lk_park |=> lk_valid_q && $stable(lk_req_q)
+                          && $stable(lk_grant_q))
   `PDC_ASSERT(MoveNeedsNoHit, lk_move |-> !wr_lookup_hit_i)
   `PDC_ASSERT(WriteStageOnePort, !(lk_valid_q && wb_valid_q) || ((lk_grant_q & wb_grant_q) == '0))
   `PDC_ASSERT(GrantsOneHot, $onehot0(rd_grant) && $onehot0(wr_pick) && (!lk_valid_q || $onehot
@@ -484,5 +550,17 @@ module pdc_map_arb
   `PDC_COVER(CoverLookupHold, lk_valid_q && wr_lookup_hit_i)
   `PDC_COVER(CoverInSplitHit, lk_valid_q && wb_valid_q && lk_same_line)
   `PDC_COVER(CoverReadPastHeldWrite, lk_valid_q && lk_hit && (rd_grant & lk_grant_q) != '0)
+
+  // Parking
+  `PDC_ASSERT(ParkedPresented, (park_q & ~wr_req_valid_i) == '0)
+  `PDC_ASSERT(ParkedOutsideStages, !lk_valid_q || (park_q & lk_grant_q) == '0)
+  `PDC_ASSERT(ParkedOutsideWrite, !wb_valid_q || (park_q & wb_grant_q) == '0)
+  `PDC_ASSERT(HeldLineYields, lk_park |=> lk_valid_q && (lk_grant_q & $past(lk_grant_q)) == '0)
+  `PDC_ASSERT(ParkedWaitsIdle, lk_capture && (wr_pick & park_q) != '0 |-> wr_fresh == '0)
+
+  `PDC_COVER(CoverPark, lk_park)
+  `PDC_COVER(CoverWake, wake != '0)
+  `PDC_COVER(CoverParkedRetry, lk_capture && (wr_pick & park_q) != '0)
+  `PDC_COVER(CoverTwoParked, !$onehot0(park_q))
 
 endmodule

@@ -308,7 +308,8 @@ module pdc_top
       .wq_count_i       (wq_count),
       .wr_lookup_valid_o(wr_lookup_valid),
       .wr_lookup_o      (wr_lookup),
-      .wr_lookup_hit_i  (wr_lookup_hit)
+      .wr_lookup_hit_i  (wr_lookup_hit),
+      .cas_cmd_i        (cas_cmd)
   );
 
   // ===========================================================================

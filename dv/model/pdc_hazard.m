@@ -20,6 +20,7 @@ const
   WRITE_HOLD:       true;   -- a write that meets a queued write is held
   IN_SPLIT_COMPARE: true;   -- the lookup also compares the line being written
   READ_DEPENDS:     true;   -- a read that meets a queued write waits for it
+  RETRY_LOOKS_UP:   true;   -- a released parked write repeats its lookup
 
 type
   port_t:  0..PORTS-1;
@@ -35,6 +36,7 @@ type
   write_state_t: enum { W_NONE, W_PRESENTED, W_QUEUED, W_DONE };
   read_state_t:  enum { R_IDLE, R_PRESENTED, R_WAITING };
   merge_state_t: enum { M_FREE, M_READING, M_FILLED };
+  park_state_t:  enum { P_NONE, P_PARKED, P_RELEASED };
 
   write_t: record
     state:   write_state_t;
@@ -50,6 +52,7 @@ type
     rd_before:  wmask_t;    -- writes answered before the AR
     wr_present: wid_t;      -- write on the request channel, 0 for none
     buffered:   0..BUFFER;  -- write-buffer lines in use
+    park:       park_state_t;
   end;
 
   wq_entry_t: record
@@ -126,6 +129,20 @@ begin
     if wq[i].valid then found := wq[i].wid; endif;
   end;
   return found;
+end;
+
+-- A port waits for the lookup stage with a write that is neither parked nor
+-- in a stage
+function waiting(p: port_t): boolean;
+var w: wid_t;
+begin
+  w := ports[p].wr_present;
+  return w != 0 & ports[p].park = P_NONE & !(lk_valid & lk_wid = w) & !(wb_valid & wb_wid = w);
+end;
+
+function any_waiting(): boolean;
+begin
+  return exists p: port_t do waiting(p) end;
 end;
 
 procedure flight_push(to_merge: boolean; p: port_t);
@@ -228,14 +245,27 @@ ruleset p: port_t do
     ports[p].rd := R_WAITING;
   end;
 
-  -- map_arb: a presented write enters the lookup stage
+  -- map_arb: a presented write enters the lookup stage. A parked write is
+  -- taken only when no other port waits.
   rule "write to lookup"
-    !lk_valid & ports[p].wr_present != 0 &
-    !(wb_valid & wb_wid = ports[p].wr_present)
+    !lk_valid &
+    (waiting(p) | (ports[p].park = P_PARKED & !any_waiting()))
   ==>
   begin
     lk_valid := true;
     lk_wid := ports[p].wr_present;
+    ports[p].park := P_NONE;
+  end;
+
+  -- Without the repeated lookup, a released write goes straight to the write
+  -- stage
+  rule "released write to write stage"
+    ports[p].park = P_RELEASED & !wb_valid
+  ==>
+  begin
+    wb_valid := true;
+    wb_wid := ports[p].wr_present;
+    ports[p].park := P_NONE;
   end;
 
   -- Scheduler: READ of a read with no open dependency
@@ -267,6 +297,16 @@ rule "lookup moves to empty write stage"
 begin
   wb_valid := true;
   wb_wid := lk_wid;
+  lk_valid := false;
+  undefine lk_wid;
+end;
+
+-- A held lookup gives way to a waiting port and parks
+rule "lookup parks"
+  lk_valid & lookup_hit() & any_waiting()
+==>
+begin
+  ports[writes[lk_wid].port].park := P_PARKED;
   lk_valid := false;
   undefine lk_wid;
 end;
@@ -335,6 +375,9 @@ ruleset i: qidx_t do
     ports[writes[w].port].buffered := ports[writes[w].port].buffered - 1;
     for p: port_t do
       if rq[p].valid & rq[p].dep = w then rq[p].dep := 0; endif;
+      if ports[p].park = P_PARKED then
+        ports[p].park := RETRY_LOOKS_UP ? P_NONE : P_RELEASED;
+      endif;
     end;
     wq[i].valid := false;
     undefine wq[i].wid;
@@ -381,6 +424,7 @@ begin
     undefine ports[p].rd_before;
     ports[p].wr_present := 0;
     ports[p].buffered := 0;
+    ports[p].park := P_NONE;
     rq[p].valid := false;
     undefine rq[p].dep;
   end;
@@ -423,6 +467,14 @@ invariant "read dependency names the queued write"
   forall p: port_t do
     !rq[p].valid | isundefined(rq[p].dep) | rq[p].dep = 0 |
     exists i: qidx_t do wq[i].valid & wq[i].wid = rq[p].dep end
+  end;
+
+invariant "a parked write is presented and in neither stage"
+  forall p: port_t do
+    ports[p].park = P_NONE |
+    (ports[p].wr_present != 0 &
+     !(lk_valid & lk_wid = ports[p].wr_present) &
+     !(wb_valid & wb_wid = ports[p].wr_present))
   end;
 
 liveness "every transaction completes"

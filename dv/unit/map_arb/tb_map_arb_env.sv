@@ -44,6 +44,7 @@ module tb_map_arb_env
   logic                               wr_lookup_valid;
   dram_addr_t                         wr_lookup;
   logic                               wr_lookup_hit;
+  dram_cmd_t                          cas_cmd;
 
   pdc_map_arb #(
       .DQ_WIDTH    (DQ_WIDTH),
@@ -68,7 +69,8 @@ module tb_map_arb_env
       .wq_count_i       (wq_count),
       .wr_lookup_valid_o(wr_lookup_valid),
       .wr_lookup_o      (wr_lookup),
-      .wr_lookup_hit_i  (wr_lookup_hit)
+      .wr_lookup_hit_i  (wr_lookup_hit),
+      .cas_cmd_i        (cas_cmd)
   );
 
   // ===========================================================================
@@ -87,6 +89,10 @@ module tb_map_arb_env
   bit                              inject_rd          [   PORTS];
   bit                              inject_wr          [   PORTS];
   logic        [LineAddrWidth-1:0] inject_line        [   PORTS];
+  bit                              keep_valid;
+  logic        [LineAddrWidth-1:0] keep_line;
+  int unsigned                     issue_left;
+  logic        [LineAddrWidth-1:0] issue_line;
 
   // ===========================================================================
   // Observations, written by the monitor
@@ -138,6 +144,8 @@ module tb_map_arb_env
   int unsigned rq_model;
   bit          wq_used  [QUEUE_DEPTH];
   dram_addr_t  wq_key   [QUEUE_DEPTH];
+  dram_addr_t  wq_addr  [QUEUE_DEPTH];
+  int          issuing;
 
   assign rq_count = (force_rq >= 0) ? QueueCountWidth'(force_rq) : QueueCountWidth'(rq_model);
 
@@ -343,6 +351,8 @@ module tb_map_arb_env
       rd_req       <= '0;
       wr_req       <= '0;
       rq_model     <= 0;
+      cas_cmd      <= '0;
+      issuing = -1;
       for (int i = 0; i < QUEUE_DEPTH; i++) wq_used[i] <= 1'b0;
       open_valid  = 1'b0;
       prev_admit  = 1'b0;
@@ -390,13 +400,46 @@ module tb_map_arb_env
       if (qreq_valid && qreq.write) begin
         wq_used[wq_free] <= 1'b1;
         wq_key[wq_free]  <= line_key(qreq.addr);
+        wq_addr[wq_free] <= qreq.addr;
       end
-      if ($urandom_range(99) < retire_rate) begin
+
+      // A write entry leaves the queue at the end of the clock that shows its
+      // WRITE on the CAS bus, as in the scheduler
+      if (issuing >= 0) wq_used[issuing] <= 1'b0;
+      if (issue_left > 0 || $urandom_range(99) < retire_rate) begin
         int used[$];
+        used.delete();
         for (int i = 0; i < QUEUE_DEPTH; i++) begin
-          if (wq_used[i]) used.push_back(i);
+          if (!wq_used[i] || i == issuing) continue;
+          if (issue_left > 0) begin
+            if (wq_key[i] == expected_addr(issue_line, 0)) used.push_back(i);
+          end else if (!(keep_valid && wq_key[i] == expected_addr(keep_line, 0))) begin
+            used.push_back(i);
+          end
         end
-        if (used.size() > 0) wq_used[used[$urandom_range(used.size()-1)]] <= 1'b0;
+        issuing = -1;
+        if (used.size() > 0) begin
+          issuing = used[$urandom_range(used.size()-1)];
+          if (issue_left > 0) issue_left--;
+        end
+      end else begin
+        issuing = -1;
+      end
+      cas_cmd <= '0;
+      if (issuing >= 0) begin
+        cas_cmd.valid <= 1'b1;
+        cas_cmd.op    <= CMD_WR;
+        cas_cmd.rank  <= wq_addr[issuing].rank;
+        cas_cmd.bg    <= wq_addr[issuing].bg;
+        cas_cmd.bank  <= wq_addr[issuing].bank;
+        cas_cmd.addr  <= DfiAddrWidth'({wq_addr[issuing].col, 3'b000});
+        cas_cmd.tag   <= tag_t'($urandom);
+      end else if ($urandom_range(3) == 0) begin
+        // A READ to a queued write's column releases nothing
+        cas_cmd.valid <= 1'b1;
+        cas_cmd.op    <= CMD_RD;
+        cas_cmd.bank  <= BankWidth'($urandom);
+        cas_cmd.addr  <= DfiAddrWidth'($urandom);
       end
 
       // Port models
@@ -467,6 +510,7 @@ module tb_map_arb_env
     force_rq       = -1;
     force_wq       = -1;
     force_hit      = 1'b0;
+    keep_valid     = 1'b0;
     admit_en       = 1'b1;
     retire_rate    = 100;
     cfg.rt_reserve = '0;
@@ -645,6 +689,157 @@ module tb_map_arb_env
     end
   endtask
 
+  // Queue one write of line on port and wait for its answer
+  task automatic queue_one(input int unsigned port, input logic [LineAddrWidth-1:0] line);
+    int unsigned done_before;
+    int unsigned waited;
+    done_before            = wr_done[port];
+    inject_line[port] = line;
+    inject_wr[port]   = 1'b1;
+    waited            = 0;
+    while (wr_done[port] == done_before && waited < 200) begin
+      cycles(1);
+      waited++;
+    end
+    check(wr_done[port] != done_before, $sformatf("%s first write of port %0d not queued", build_name,
+                                             port));
+  endtask
+
+  // A write held behind a queued write of its line is parked: the other
+  // ports keep writing and reading, and the WRITE of the queued line
+  // releases it within a bound
+  task automatic test_park();
+    logic        [LineAddrWidth-1:0] line;
+    int unsigned                     port;
+    int unsigned                     reader;
+    int unsigned                     held_done;
+    int unsigned                     others_before;
+    int unsigned                     others_after;
+    int unsigned                     reads_before;
+    int unsigned                     waited;
+    int unsigned                     bound;
+
+    bound = 8 + 2 * PORTS * (BurstsPerLine + 2);
+    for (int offset = 0; offset < 8; offset++) begin
+      port        = offset % PORTS;
+      reader      = (port + 1) % PORTS;
+      cfg.rt_en   = 1'b0;
+      use_pool    = 1'b0;
+      retire_rate = 0;
+      idle_traffic();
+      line = LineAddrWidth'({$urandom, $urandom});
+      queue_one(port, line);
+
+      // Second write of the line, then the other ports stream
+      keep_valid  = 1'b1;
+      keep_line   = line;
+      retire_rate = 100;
+      held_done   = wr_done[port];
+      inject_line[port] = line ^ (LineAddrWidth'(offset) << LineBits);
+      inject_wr[port]   = 1'b1;
+      cycles(3);
+      others_before = 0;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (p != port) begin
+          wr_rate[p] = 100;
+          others_before += wr_done[p];
+        end
+      end
+      reads_before = rd_done[reader];
+      inject_line[reader] = line;
+      inject_rd[reader]   = 1'b1;
+      cycles(60);
+      others_after = 0;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (p != port) others_after += wr_done[p];
+      end
+      check(wr_done[port] == held_done, $sformatf(
+            "%s write of port %0d answered while its line is queued", build_name, port));
+      check(rd_done[reader] > reads_before, $sformatf(
+            "%s read of a parked line on port %0d not served", build_name, reader));
+      if (PORTS > 1) begin
+        check(others_after - others_before >= 60 / (BurstsPerLine + 2) / 2, $sformatf(
+              "%s parked write of port %0d held the other ports (%0d lines in 60 clocks)",
+              build_name,
+              port,
+              others_after - others_before
+              ));
+      end
+
+      // The WRITE of the queued line releases it, at several clock offsets
+      // from the latest lookup of the parked line
+      waited = 0;
+      while (waited < 8 && !(wr_lookup_valid && wr_lookup == expected_addr(line, 0))) begin
+        cycles(1);
+        waited++;
+      end
+      cycles(offset % 4);
+      keep_valid    = 1'b0;
+      issue_line = line;
+      issue_left = BurstsPerLine;
+      waited     = 0;
+      while (wr_done[port] == held_done && waited < bound) begin
+        cycles(1);
+        waited++;
+      end
+      check(wr_done[port] != held_done, $sformatf(
+            "%s parked write of port %0d not released %0d clocks after its WRITE",
+            build_name,
+            port,
+            waited
+            ));
+      drain("park");
+    end
+  endtask
+
+  // Two ports parked on one line are released by one WRITE, and only one of
+  // them is queued until the next WRITE of the line. The other ports stream
+  // writes throughout, and only the test issues the WRITEs of the line.
+  task automatic test_park_shared();
+    logic        [LineAddrWidth-1:0] line;
+    int unsigned                     first;
+    int unsigned                     second;
+    int unsigned                     done_before;
+    for (int round = 0; round < 4; round++) begin
+      first       = round % PORTS;
+      second      = (round + 1) % PORTS;
+      cfg.rt_en   = 1'b0;
+      use_pool    = 1'b0;
+      retire_rate = 0;
+      idle_traffic();
+      line = LineAddrWidth'({$urandom, $urandom});
+      queue_one(first, line);
+      done_before         = wr_done[first] + wr_done[second];
+      inject_line[first]  = line;
+      inject_wr[first]    = 1'b1;
+      inject_line[second] = line;
+      inject_wr[second]   = 1'b1;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (p != first && p != second) wr_rate[p] = 100;
+      end
+      retire_rate = 100;
+      keep_valid  = 1'b1;
+      keep_line   = line;
+      cycles(30);
+      check(wr_done[first] + wr_done[second] == done_before, $sformatf(
+            "%s write of a queued line answered", build_name));
+      issue_line = line;
+      issue_left = BurstsPerLine;
+      cycles(40);
+      check(wr_done[first] + wr_done[second] == done_before + 1, $sformatf(
+            "%s one WRITE answered %0d parked writes",
+            build_name,
+            wr_done[first] + wr_done[second] - done_before
+            ));
+      issue_line    = line;
+      issue_left    = BurstsPerLine;
+      cycles(40);
+      check(wr_done[first] + wr_done[second] == done_before + 2, $sformatf(
+            "%s second parked write not answered", build_name));
+      drain("park shared");
+    end
+  endtask
+
   task automatic test_random();
     for (int round = 0; round < 6; round++) begin
       cfg.map_mode   = map_mode_e'($urandom_range(2));
@@ -683,6 +878,10 @@ module tb_map_arb_env
     force_wq       = -1;
     force_hit      = 1'b0;
     force_hit_line = '0;
+    keep_valid     = 1'b0;
+    keep_line      = '0;
+    issue_left     = 0;
+    issue_line     = '0;
     foreach (pool[i]) pool[i] = '0;
     for (int unsigned p = 0; p < PORTS; p++) begin
       inject_rd[p]   = 1'b0;
@@ -706,6 +905,8 @@ module tb_map_arb_env
       test_rt_priority();
       test_round_robin();
       test_in_split();
+      test_park();
+      test_park_shared();
     end
     test_random();
 

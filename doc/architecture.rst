@@ -301,10 +301,10 @@ another port has a write line waiting for the lookup stage, as listed below.
      - either
      - stays
    * - hit
-     - no
+     - no, or admission stopped
      - stays and is presented again, so the queued write stays urgent
    * - hit
-     - yes
+     - yes, admission open
      - is parked, and the pick fills the lookup stage in the same clock
 
 A port waits for the lookup stage when it presents a write line, is not

@@ -26,10 +26,13 @@ partial write issues a merge READ into the single merge slot and its WRITE
 fills lane 1 from the slot. Each port presents reads and writes on separate
 channels and has two write-buffer lines. The write path of ``pdc_map_arb``
 holds a lookup stage and a write stage, and its lookup compares the write
-queue and the line in the write stage. B is sent at the queue write. A read
-that meets a queued write takes a dependency on it. The scheduler issues any
-eligible command in any order, and READ data is captured at the READ and
-returned in order.
+queue and the line in the write stage. A line whose lookup hits stays in the
+lookup stage while no other port waits for it, and is parked when one does.
+Every WRITE releases the parked ports, and a parked port is also taken back
+into the lookup stage when no other port waits. B is sent at the queue write.
+A read that meets a queued write takes a dependency on it. The scheduler
+issues any eligible command in any order, and READ data is captured at the
+READ and returned in order.
 
 The run sizes are listed below.
 
@@ -79,6 +82,8 @@ without its merge data. The properties are listed below.
      - At most one write of the line is in the write queue.
    * - Merge slot
      - The merge slot belongs to a queued partial write.
+   * - Parking
+     - A parked write is presented on its port and is in neither stage.
    * - Progress
      - From every reachable state, a state with every transaction finished
        is reachable (rumur ``liveness``).
@@ -95,6 +100,15 @@ the write stage are evaluated on the state of the same clock, so the line in
 the lookup stage can move up in the clock in which the write stage writes its
 last burst.
 
+The model releases parked ports in the rule of the WRITE itself, where the
+RTL compares the registered WRITE one clock later. A port that parks in the
+clock of the WRITE is released by it in the RTL, which in the model is the
+order in which the parking rule fires before the WRITE. Parking and the
+pick of the waiting port are two rules, where the RTL does both in one clock,
+so the model also reaches the state between them. With one line, every WRITE
+is to the parked line, so the release on a WRITE to the same column of
+another row, which only repeats a lookup, is not modelled.
+
 2.4 Omissions
 -------------
 
@@ -103,7 +117,9 @@ real-time reserve, which change the order of events but not the rules. It
 leaves out DM on, because partial writes then need no merge, and the taking of
 a filled merge slot by a reserved write, because that needs two queued lines.
 The scheduler's choice is free, so direction and bank rules are in the pick
-model instead.
+model instead. Every run is finite, so the liveness property cannot show a
+parked write starved by an endless write stream from other ports. The
+release bound under such a stream is checked by the map_arb unit bench.
 
 3. Pick pipeline model
 ======================
@@ -241,9 +257,10 @@ not checked here.
 4.1 Results
 -----------
 
-The results of ``make model`` are listed below. Each verifier ran on two
-threads of a shared machine, so the times vary with load by up to a factor of
-two.
+The results of the last ``make model`` run are listed below. Each verifier
+ran on two threads of a shared machine under a load of about three times its
+core count, so the times are longer than on an idle machine. The same run
+found every counterexample of section 4.2.
 
 .. list-table::
    :header-rows: 1
@@ -254,14 +271,14 @@ two.
      - Time
      - Result
    * - ``pdc_hazard``
-     - 2,688,749
-     - 6,927,280
-     - 67 s
+     - 2,814,701
+     - 7,329,200
+     - 180 s
      - no error
    * - ``pdc_pick``
      - 261,685
      - 3,979,308
-     - 127 s
+     - 234 s
      - no error
 
 4.2 Counterexamples
@@ -304,6 +321,9 @@ was found after the first half of that fix.
    * - 8
      - ``DEP_MASK_ISSUING`` (pick)
      - dependency
+   * - 9
+     - ``RETRY_LOOKS_UP`` (hazard)
+     - one write per line
 
 4.3 Test cases
 --------------
@@ -344,3 +364,10 @@ another bank or row is named.
    issues in clock k + 1, the clock in which the read's dependency settles. If
    the settle ignores the issuing WRITE, the read waits for a slot that has
    been freed, and hangs or waits on an unrelated write.
+9. Port 0 writes L (full) and it is queued. Port 0 and port 1 then both write
+   L. The lookup of port 0 hits and parks it because port 1 waits, and the
+   lookup of port 1 hits and holds. The WRITE of the queued line releases
+   port 0, and the line of port 1 moves on and is queued. If the released
+   write skipped its repeated lookup, it would be queued as a second write of
+   L. The map_arb unit bench replays this case with two to four ports and
+   requires exactly one answer for each WRITE of the line.

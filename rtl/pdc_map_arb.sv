@@ -141,17 +141,6 @@ module pdc_map_arb
     return result;
   endfunction
 
-  // A parked line is released by a WRITE to its column. The CAS carries no
-  // row, so a WRITE to another row of that column releases it too.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic column_match(
-      input dram_addr_t addr, input logic [RankWidth-1:0] rank, input logic [BgWidth-1:0] bg,
-      input logic [BankWidth-1:0] bank, input logic [LineColBits-1:0] col);
-    return (addr.rank == rank) && (addr.bg == bg) && (addr.bank == bank) &&
-        (addr.col[BurstColWidth-1-:LineColBits] == col);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Only the map, real-time and reserve fields of the configuration, and the
   // WRITE fields of the CAS, are read here
   logic unused_cfg;
@@ -335,17 +324,18 @@ module pdc_map_arb
   assign lk_park = lk_valid_q && lk_hit && admit_en_i && (|wr_fresh);
   assign lk_capture = admit_en_i && (!lk_valid_q || lk_move || lk_park) && (|wr_cand);
 
+  // A parked line is released by a WRITE to its column. The CAS carries no
+  // row, so a WRITE to another row of that column releases it too.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic issued_column(input dram_addr_t addr);
+    return issue_valid_q && (addr.rank == issue_rank_q) && (addr.bg == issue_bg_q) &&
+        (addr.bank == issue_bank_q) && (addr.col[BurstColWidth-1-:LineColBits] == issue_col_q);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
     for (int unsigned p = 0; p < PORTS; p++) begin
-      wake[p] = park_q[p] && issue_valid_q && column_match(
-        map_line(
-          wr_req_i[p].line, cfg_i.map_mode
-        ),
-        issue_rank_q,
-        issue_bg_q,
-        issue_bank_q,
-        issue_col_q
-      );
+      wake[p] = park_q[p] && issued_column(map_line(wr_req_i[p].line, cfg_i.map_mode));
     end
   end
 

@@ -689,11 +689,15 @@ module tb_map_arb_env
     end
   endtask
 
+  function automatic bit lookup_shows(input logic [LineAddrWidth-1:0] line);
+    return wr_lookup_valid && wr_lookup == expected_addr(line, 0);
+  endfunction
+
   // Queue one write of line on port and wait for its answer
   task automatic queue_one(input int unsigned port, input logic [LineAddrWidth-1:0] line);
     int unsigned done_before;
     int unsigned waited;
-    done_before            = wr_done[port];
+    done_before       = wr_done[port];
     inject_line[port] = line;
     inject_wr[port]   = 1'b1;
     waited            = 0;
@@ -701,8 +705,8 @@ module tb_map_arb_env
       cycles(1);
       waited++;
     end
-    check(wr_done[port] != done_before, $sformatf("%s first write of port %0d not queued", build_name,
-                                             port));
+    check(wr_done[port] != done_before, $sformatf(
+          "%s first write of port %0d not queued", build_name, port));
   endtask
 
   // A write held behind a queued write of its line is parked: the other
@@ -731,10 +735,10 @@ module tb_map_arb_env
       queue_one(port, line);
 
       // Second write of the line, then the other ports stream
-      keep_valid  = 1'b1;
-      keep_line   = line;
-      retire_rate = 100;
-      held_done   = wr_done[port];
+      keep_valid        = 1'b1;
+      keep_line         = line;
+      retire_rate       = 100;
+      held_done         = wr_done[port];
       inject_line[port] = line ^ (LineAddrWidth'(offset) << LineBits);
       inject_wr[port]   = 1'b1;
       cycles(3);
@@ -745,7 +749,7 @@ module tb_map_arb_env
           others_before += wr_done[p];
         end
       end
-      reads_before = rd_done[reader];
+      reads_before        = rd_done[reader];
       inject_line[reader] = line;
       inject_rd[reader]   = 1'b1;
       cycles(60);
@@ -769,12 +773,14 @@ module tb_map_arb_env
       // The WRITE of the queued line releases it, at several clock offsets
       // from the latest lookup of the parked line
       waited = 0;
-      while (waited < 8 && !(wr_lookup_valid && wr_lookup == expected_addr(line, 0))) begin
+      while (waited < 8 && !lookup_shows(
+          line
+      )) begin
         cycles(1);
         waited++;
       end
       cycles(offset % 4);
-      keep_valid    = 1'b0;
+      keep_valid = 1'b0;
       issue_line = line;
       issue_left = BurstsPerLine;
       waited     = 0;
@@ -831,8 +837,8 @@ module tb_map_arb_env
             build_name,
             wr_done[first] + wr_done[second] - done_before
             ));
-      issue_line    = line;
-      issue_left    = BurstsPerLine;
+      issue_line = line;
+      issue_left = BurstsPerLine;
       cycles(40);
       check(wr_done[first] + wr_done[second] == done_before + 2, $sformatf(
             "%s second parked write not answered", build_name));

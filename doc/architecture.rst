@@ -94,17 +94,23 @@ is the burst's bit of the line's partial mask.
 
 ``rq_count_o`` and ``wq_count_o`` are registered and include every burst
 written up to the previous clock. A line is admitted only when its queue has
-room for all of its bursts, and a best-effort read only while more than
-``cfg.rt_reserve`` read entries would stay free.
+room for all of its bursts. A read line of a port other than the real-time
+port is admitted only if at least ``cfg.rt_reserve`` read entries stay free
+after its last burst, that is while ``rq_count_o + cfg.rt_reserve`` is at most
+``QUEUE_DEPTH`` less the bursts of one line.
 
 Before a write line is admitted, ``map_arb`` drives its burst-0 address on
 ``wr_lookup_o`` with ``wr_lookup_valid_o``. ``pdc_sched`` compares it in the
-same clock with every valid write entry on rank, bank group, bank, row and the
-column bits above the burst index, and returns ``wr_lookup_hit_o``. Every
-matching entry is urgent in the next clock, for each clock in which the lookup
-is presented. ``map_arb`` also compares the line against the write line it is
-splitting, which the scheduler cannot yet see. A line that hits is held or
-parked as section 4.3 describes.
+same clock on rank, bank group, bank, row and the column bits above the burst
+index with every valid write entry and with the write burst in its allocation
+register, which ``map_arb`` wrote in the previous clock and which is not yet a
+valid entry. It returns ``wr_lookup_hit_o``. Every matching entry is urgent in
+the next clock, for each clock in which the lookup is presented. ``map_arb``
+also compares the line against the write line in its own write stage, up to
+and including the clock of its last burst, because the scheduler cannot yet
+see it. A lookup in clock k of a line whose last burst left the write stage in
+clock k - 1 therefore hits the allocation register. A line that hits is held
+or parked as section 4.3 describes.
 
 ``map_arb`` also receives ``cas_cmd_o`` of the scheduler and registers the
 rank, bank group, bank and column of every WRITE, which is the only use it
@@ -281,67 +287,108 @@ before it can reach stage 2 as a CAS. Reads never enter the write lookup, so
 no write line held in ``map_arb`` delays a read.
 
 Write lines reach the queue through two stages of ``map_arb``. The lookup
-stage takes one line from a round-robin pick among the ports and presents its
-lookup. The write stage takes the line when the lookup misses and writes its
-bursts into the queue. A lookup hits when the scheduler holds a write of the
-line or the write stage holds a line with the same address. A line that hits
-is neither queued nor answered, and what happens to it depends on whether
-another port has a write line waiting for the lookup stage, as listed below.
+stage takes one line from the pick among the ports and presents its lookup.
+The write stage takes the line when the lookup misses and writes its bursts
+into the queue. A lookup hits when the scheduler holds a write of the line or
+the write stage holds a line with the same address. A line that hits is
+neither queued nor answered.
+
+Each port is in one of three park states: none, parked (waiting for a WRITE of
+its line) or released (its WRITE has issued and it waits to be picked again).
+A line that is parked or released stays on its port's request channel with
+valid set, so that port's later writes wait behind it in the port and B order
+is kept. The ports that have been parked since their line last entered the
+lookup stage from the port are ranked by the clock of their first park in a
+park-order matrix. A port stays ranked while its line is parked, released or
+in the lookup stage, and leaves the ranking when the line moves to the write
+stage. A line ranked ahead of another is older.
+
+A port waits for the lookup stage when it presents a write line, owns neither
+stage and is not parked. The pick fills the lookup stage from the first
+non-empty group below, so released lines are served before new ones and the
+writes of one line go on in the order of their first lookup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Choice within the group
+   * - released ports
+     - oldest
+   * - waiting ports that are neither parked nor released
+     - round-robin
+   * - parked ports, only when the lookup stage is free
+     - oldest
+
+The outcome of a lookup is listed in the next table. A port is ahead of the
+line in the lookup stage when it is parked or released on the same line and
+is older, and every ranked port is older than a line that has never been
+parked.
 
 .. list-table::
    :header-rows: 1
 
    * - Lookup
-     - Another port waiting
+     - Condition
      - Line in the lookup stage
-   * - miss, write stage free in the next clock
-     - either
+   * - miss
+     - admission open, no port ahead, write stage free in the next clock
      - moves to the write stage
-   * - miss, write stage busy
-     - either
+   * - miss
+     - admission open, no port ahead, write stage busy
      - stays
+   * - miss
+     - a port is ahead, or admission stopped
+     - is released, and the pick fills the lookup stage in the same clock
    * - hit
-     - no, or admission stopped
+     - admission open, no other port waits and no port is ahead
      - stays and is presented again, so the queued write stays urgent
    * - hit
-     - yes, admission open
+     - another port waits, a port is ahead, or admission stopped
      - is parked, and the pick fills the lookup stage in the same clock
 
-A port waits for the lookup stage when it presents a write line, is not
-parked, and owns neither stage. The pick takes such ports first. When there
-are none and the lookup stage is free, it takes a parked port, so a parked
-line is looked up again whenever the stage would otherwise be idle. Both
-choices rotate in one round-robin order.
+A line that hits is therefore held, and a line that misses moves on, only
+while it is the oldest write of its line in ``map_arb``. A miss with a port
+ahead happens when the WRITE that releases that port issues in the clock of
+the pick, before the release is seen. A port that rewrites one line without pause cannot pass
+a write of another port parked on that line, because every rewrite finds the
+older port ranked ahead and parks behind it, and the WRITE that releases them
+both lets the older one be picked first.
 
-Each port has one park bit. A parked line stays on its port's request channel
-with valid set, so that port's later writes wait behind it in the port and B
-order is kept. No other port waits for it. ``map_arb`` registers the rank,
-bank group, bank and column of every WRITE the scheduler issues and compares
-them in the next clock with the mapped address of every parked port, on the
-column bits above the burst index. A match clears the park bit, and the port
-then waits for the lookup stage like any other. Its repeated lookup misses if
-the twin has gone, or parks the line again while bursts of the twin or a
-newer write of the line are still queued. The row is not compared, because
-the CAS does not carry it, so a WRITE to the same column of another row clears
-a park bit for nothing and costs one lookup. The mapped addresses of parked
-ports are taken from the request channel every clock, so a map change made in
-self-refresh applies to them.
+``map_arb`` registers the rank, bank group, bank and column of every WRITE the
+scheduler issues and compares them in the next clock with the mapped address
+of every parked port, on the column bits above the burst index. A match
+releases the port. Its repeated lookup misses if the twin has gone, or parks
+the line again, still ranked, while bursts of the twin or a newer write of the
+line are still queued. The row is not compared, because the CAS does not
+carry it, so a WRITE to the same column of another row releases a port for
+nothing and costs one lookup. The mapped addresses of parked ports are taken
+from the request channel every clock, so a map change made in self-refresh
+applies to them.
 
 No parked line misses the WRITE it waits for. A lookup in clock k sees the
-entries valid at the start of clock k and the lines in the write stage and in
-the scheduler's allocation register, and each of these issues its WRITE in
-clock k or later. A WRITE of clock j is compared in clock j + 1 with the park
-bits, which by then include a line parked in clock k, for every j at or after
-k.
+entries valid at the start of clock k, the burst in the scheduler's
+allocation register and the line in the write stage, and each of these issues
+its WRITE in clock k or later. A WRITE of clock j is compared in clock j + 1
+with the park bits, which by then include a line parked in clock k, for every
+j at or after k.
 
-Two ports parked on one line are released by the same WRITE. One of them is
-picked first and reaches the write stage, and the lookup of the other then
-hits it there or in the queue and parks it again. The queued write of a
-parked line is urgent only in the clocks in which a lookup of its line is
-presented, so while other ports keep the lookup stage busy it drains under
-the watermarks and age limits. While admission is stopped the pick takes no
-line, and WRITEs still release parked ports, which are picked once admission
-restarts.
+The queued write of a parked line is urgent only in the clocks in which a
+lookup of its line is presented, so while other ports keep the lookup stage
+busy it drains under the watermarks and age limits.
+
+While admission is stopped, ``map_arb`` holds no line that has not started
+its queue write. In the first clock of the stop the pick takes no line, the
+line in the lookup stage is parked on a hit and released on a miss, and a
+line in the write stage whose first burst has not been written is released
+as the oldest ranked port. A line whose split has begun finishes it within
+three clocks, and its bursts are seen by the scheduler's
+``queues_empty_o`` before the drain guard of ``pdc_maint`` runs out. The
+maintenance unit therefore needs no busy signal from ``map_arb``, and no line
+is admitted or answered between the stop and the restart. WRITEs still
+release parked ports during the stop, and released lines are picked first
+once admission restarts.
+
 5. Scheduling
 =============
 

@@ -180,9 +180,15 @@ module pdc_map_arb
   logic         [BurstIdxWidth-1:0] wb_burst_q;
   logic         [BurstIdxWidth-1:0] wb_burst_d;
 
-  // Parked write lines and the last WRITE issued
+  // Parked and released write lines, their park order, and the last WRITE
   logic         [        PORTS-1:0] park_q;
   logic         [        PORTS-1:0] park_d;
+  logic         [        PORTS-1:0] released_q;
+  logic         [        PORTS-1:0] released_d;
+  logic         [        PORTS-1:0] ranked_q;
+  logic         [        PORTS-1:0] ranked_d;
+  logic         [        PORTS-1:0] older_q          [PORTS];
+  logic         [        PORTS-1:0] older_d          [PORTS];
   logic                             issue_valid_q;
   logic         [    RankWidth-1:0] issue_rank_q;
   logic         [      BgWidth-1:0] issue_bg_q;
@@ -229,7 +235,7 @@ module pdc_map_arb
 
   // Room for the whole line, and the real-time reserve for best-effort reads
   assign rd_room_rt = CountSumWidth'(rq_count_i) <= RoomLimit;
-  assign rd_room_be = (CountSumWidth'(rq_count_i) + CountSumWidth'(cfg_i.rt_reserve)) < RoomLimit;
+  assign rd_room_be = (CountSumWidth'(rq_count_i) + CountSumWidth'(cfg_i.rt_reserve)) <= RoomLimit;
   assign wr_room = CountSumWidth'(wq_count_i) <= RoomLimit;
 
   assign rd_splitting = rd_burst_q != '0;
@@ -296,22 +302,66 @@ module pdc_map_arb
   // ===========================================================================
 
   logic [PORTS-1:0] wr_fresh;
+  logic [PORTS-1:0] wr_released;
+  logic [PORTS-1:0] wr_parked;
+  logic [PORTS-1:0] wr_waiting;
   logic [PORTS-1:0] wr_cand;
   logic [PORTS-1:0] wr_pick;
   logic [PORTS-1:0] wake;
+  logic [PORTS-1:0] ahead;
   logic             wr_last;
   logic             wb_free;
+  logic             wb_return;
   logic             lk_same_line;
   logic             lk_hit;
   logic             lk_move;
   logic             lk_park;
+  logic             lk_release;
   logic             lk_capture;
 
-  // Parked ports are picked only when no other port waits
-  assign wr_fresh = wr_req_valid_i & ~park_q & ~(lk_valid_q ? lk_grant_q : '0) &
+  assign wr_fresh = wr_req_valid_i & ~park_q & ~released_q & ~(lk_valid_q ? lk_grant_q : '0) &
       ~(wb_valid_q ? wb_grant_q : '0);
-  assign wr_cand = (|wr_fresh) ? wr_fresh : (wr_req_valid_i & park_q);
-  assign wr_pick = rr_pick(wr_cand, wr_above_q);
+  assign wr_released = wr_req_valid_i & released_q;
+  assign wr_parked = wr_req_valid_i & park_q;
+  assign wr_waiting = wr_fresh | wr_released;
+
+  // Released lines first, oldest park first, then new lines, then parked
+  // lines when nothing else waits
+  function automatic logic [PORTS-1:0] oldest(input logic [PORTS-1:0] set);
+    logic [PORTS-1:0] result;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      result[p] = set[p];
+      for (int unsigned q = 0; q < PORTS; q++) begin
+        if (q != p && set[q] && older_q[q][p]) begin
+          result[p] = 1'b0;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    if (|wr_released) begin
+      wr_cand = wr_released;
+      wr_pick = oldest(wr_released);
+    end else if (|wr_fresh) begin
+      wr_cand = wr_fresh;
+      wr_pick = rr_pick(wr_fresh, wr_above_q);
+    end else begin
+      wr_cand = wr_parked;
+      wr_pick = oldest(wr_parked);
+    end
+  end
+
+  // Ports parked or released on the looked-up line that parked before it.
+  // A line that was never parked ranks behind every ranked port.
+  always_comb begin
+    for (int unsigned q = 0; q < PORTS; q++) begin
+      ahead[q] = (park_q[q] || released_q[q]) &&
+          (wr_req_i[q].line[LineBits-1:0] == lk_req_q.line[LineBits-1:0]) &&
+          (((ranked_q & lk_grant_q) == '0) || ((older_q[q] & lk_grant_q) != '0));
+    end
+  end
 
   assign wr_last = (BurstsPerLine == 1) ? wr_go : (wr_splitting && (wb_burst_q == LastBurst));
   assign wb_free = !wb_valid_q || wr_last;
@@ -320,9 +370,15 @@ module pdc_map_arb
   // lookup, so it is compared here until its last burst is written.
   assign lk_same_line = lk_req_q.line[LineBits-1:0] == wb_req_q.line[LineBits-1:0];
   assign lk_hit = wr_lookup_hit_i || (wb_valid_q && lk_same_line);
-  assign lk_move = lk_valid_q && !lk_hit && wb_free;
-  assign lk_park = lk_valid_q && lk_hit && admit_en_i && (|wr_fresh);
-  assign lk_capture = admit_en_i && (!lk_valid_q || lk_move || lk_park) && (|wr_cand);
+
+  // A line with an older write of its line waiting gives way to it, hit or
+  // miss. A stop of admission empties both stages, except a split that has
+  // begun.
+  assign lk_move = lk_valid_q && !lk_hit && wb_free && admit_en_i && !(|ahead);
+  assign lk_park = lk_valid_q && lk_hit && (!admit_en_i || (|wr_waiting) || (|ahead));
+  assign lk_release = lk_valid_q && !lk_hit && (!admit_en_i || (|ahead));
+  assign wb_return = wb_valid_q && !wr_splitting && !admit_en_i;
+  assign lk_capture = admit_en_i && (!lk_valid_q || lk_move || lk_park || lk_release) && (|wr_cand);
 
   // A parked line is released by a WRITE to its column. The CAS carries no
   // row, so a WRITE to another row of that column releases it too.
@@ -339,18 +395,58 @@ module pdc_map_arb
     end
   end
 
+  // Park states
   always_comb begin
-    park_d = park_q & ~wake;
+    park_d     = park_q & ~wake;
+    released_d = released_q | wake;
     if (lk_capture) begin
-      park_d = park_d & ~wr_pick;
+      park_d     = park_d & ~wr_pick;
+      released_d = released_d & ~wr_pick;
     end
     if (lk_park) begin
       park_d = park_d | lk_grant_q;
     end
+    if (lk_release) begin
+      released_d = released_d | lk_grant_q;
+    end
+    if (wb_return) begin
+      released_d = released_d | wb_grant_q;
+    end
+  end
+
+  // Park order. A port joining the ranking goes behind every other port, and
+  // a line sent back from the write stage goes in front, because every port
+  // parked on its line found it there.
+  always_comb begin
+    ranked_d = ranked_q;
+    older_d  = older_q;
+    if (lk_move) begin
+      ranked_d = ranked_d & ~lk_grant_q;
+    end
+    if ((lk_park || lk_release) && ((ranked_q & lk_grant_q) == '0)) begin
+      ranked_d = ranked_d | lk_grant_q;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (lk_grant_q[p]) begin
+          older_d[p] = '0;
+        end else begin
+          older_d[p] = older_d[p] | lk_grant_q;
+        end
+      end
+    end
+    if (wb_return) begin
+      ranked_d = ranked_d | wb_grant_q;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (wb_grant_q[p]) begin
+          older_d[p] = ~wb_grant_q;
+        end else begin
+          older_d[p] = older_d[p] & ~wb_grant_q;
+        end
+      end
+    end
   end
 
   always_comb begin
-    lk_valid_d = lk_valid_q && !lk_move && !lk_park;
+    lk_valid_d = lk_valid_q && !lk_move && !lk_park && !lk_release;
     lk_grant_d = lk_grant_q;
     lk_req_d   = lk_req_q;
     if (lk_capture) begin
@@ -364,7 +460,7 @@ module pdc_map_arb
   end
 
   always_comb begin
-    wb_valid_d = wb_valid_q && !wr_last;
+    wb_valid_d = wb_valid_q && !wr_last && !wb_return;
     wb_grant_d = wb_grant_q;
     wb_req_d   = wb_req_q;
     if (lk_move) begin
@@ -448,6 +544,9 @@ module pdc_map_arb
       wr_above_q       <= '0;
       wr_turn_q        <= 1'b0;
       park_q           <= '0;
+      released_q       <= '0;
+      ranked_q         <= '0;
+      older_q          <= '{default: '0};
       issue_valid_q    <= 1'b0;
     end else begin
       rd_burst_q       <= rd_burst_d;
@@ -461,6 +560,9 @@ module pdc_map_arb
       wr_above_q       <= wr_above_d;
       wr_turn_q        <= wr_turn_d;
       park_q           <= park_d;
+      released_q       <= released_d;
+      ranked_q         <= ranked_d;
+      older_q          <= older_d;
       issue_valid_q    <= cas_cmd_i.valid && (cas_cmd_i.op == CMD_WR);
     end
   end
@@ -524,8 +626,9 @@ module pdc_map_arb
   `PDC_ASSERT(
       WriteRoom,
       qreq_valid_o && qreq_o.write && qreq_o.tag.burst == '0 |-> CountSumWidth'(wq_count_i) <= RoomLimit)
-  `PDC_ASSERT(ReserveKept,
-              be_go |-> (CountSumWidth'(rq_count_i) + CountSumWidth'(cfg_i.rt_reserve)) < RoomLimit)
+  `PDC_ASSERT(
+      ReserveKept,
+      be_go |-> (CountSumWidth'(rq_count_i) + CountSumWidth'(cfg_i.rt_reserve)) <= RoomLimit)
 
   // A held lookup stays presented unchanged unless it is parked
   `PDC_ASSERT(LookupHeld, lk_valid_q && lk_hit && !lk_park |=> lk_valid_q && $stable(lk_req_q)
@@ -545,12 +648,35 @@ module pdc_map_arb
   `PDC_ASSERT(ParkedPresented, (park_q & ~wr_req_valid_i) == '0)
   `PDC_ASSERT(ParkedOutsideStages, !lk_valid_q || (park_q & lk_grant_q) == '0)
   `PDC_ASSERT(ParkedOutsideWrite, !wb_valid_q || (park_q & wb_grant_q) == '0)
-  `PDC_ASSERT(HeldLineYields, lk_park |=> lk_valid_q && (lk_grant_q & $past(lk_grant_q)) == '0)
-  `PDC_ASSERT(ParkedWaitsIdle, lk_capture && (wr_pick & park_q) != '0 |-> wr_fresh == '0)
+  `PDC_ASSERT(HeldLineYields,
+              (lk_park || lk_release) && admit_en_i |=> lk_valid_q && (lk_grant_q & $past
+              (lk_grant_q)) == '0)
+  `PDC_ASSERT(ParkedWaitsIdle, lk_capture && (wr_pick & park_q) != '0 |-> wr_waiting == '0)
+  `PDC_ASSERT(ReleasedFirst, lk_capture && wr_released != '0 |-> (wr_pick & released_q) != '0)
+  `PDC_ASSERT(ReleasedPresented, (released_q & ~wr_req_valid_i) == '0)
+  `PDC_ASSERT(ParkedOrReleased, (park_q & released_q) == '0)
+  `PDC_ASSERT(WaitersRanked, ((park_q | released_q) & ~ranked_q) == '0)
+  `PDC_ASSERT(
+      ReleasedOutsideStages,
+      (!lk_valid_q || (released_q & lk_grant_q) == '0) && (!wb_valid_q || (released_q & wb_grant_q) == '0))
+  `PDC_ASSERT(WriteStageUnranked, !wb_valid_q || (ranked_q & wb_grant_q) == '0)
+  `PDC_ASSERT(HeldIsOldest, lk_valid_q && !lk_park && !lk_release |-> ahead == '0)
+  `PDC_ASSERT(StopEmptiesStages, !admit_en_i |=> !lk_valid_q && (!wb_valid_q || wr_splitting))
+
+  // Ranked ports form one order
+  for (genvar p = 0; p < PORTS; p++) begin : g_order_checks
+    for (genvar q = 0; q < PORTS; q++) begin : g_pair
+      if (p != q) begin : g_other
+        `PDC_ASSERT(OrderTotal, !(ranked_q[p] && ranked_q[q]) || (older_q[p][q] != older_q[q][p]))
+      end
+    end
+  end
 
   `PDC_COVER(CoverPark, lk_park)
   `PDC_COVER(CoverWake, wake != '0)
   `PDC_COVER(CoverParkedRetry, lk_capture && (wr_pick & park_q) != '0)
   `PDC_COVER(CoverTwoParked, !$onehot0(park_q))
+  `PDC_COVER(CoverParkBehind, lk_valid_q && lk_hit && (|ahead) && (wr_waiting == '0))
+  `PDC_COVER(CoverStopRelease, lk_release || wb_return)
 
 endmodule

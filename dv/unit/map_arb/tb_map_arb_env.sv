@@ -93,6 +93,8 @@ module tb_map_arb_env
   logic        [LineAddrWidth-1:0] keep_line;
   int unsigned                     issue_left;
   logic        [LineAddrWidth-1:0] issue_line;
+  bit                              stream_wr          [   PORTS];
+  logic        [LineAddrWidth-1:0] stream_line;
 
   // ===========================================================================
   // Observations, written by the monitor
@@ -270,7 +272,7 @@ module tb_map_arb_env
       check(int'(rq_count) + BurstsPerLine <= QUEUE_DEPTH, $sformatf(
             "%s real-time read admitted without room", build_name));
     end else begin
-      check(int'(rq_count) + int'(cfg.rt_reserve) + BurstsPerLine < QUEUE_DEPTH, $sformatf(
+      check(int'(rq_count) + int'(cfg.rt_reserve) + BurstsPerLine <= QUEUE_DEPTH, $sformatf(
             "%s best-effort read admitted into the reserve", build_name));
     end
 
@@ -465,10 +467,11 @@ module tb_map_arb_env
         end
         if (!wr_req_valid[p] || wr_req_ready[p]) begin
           wr_req_valid[p] <= 1'b0;
-          if (inject_wr[p] || $urandom_range(99) < wr_rate[p]) begin
-            wr_req_valid[p]   <= 1'b1;
-            wr_req[p].line    <= inject_wr[p] ? inject_line[p] : random_line();
-            wr_req[p].slot    <= SlotWidth'($urandom);
+          if (inject_wr[p] || stream_wr[p] || $urandom_range(99) < wr_rate[p]) begin
+            wr_req_valid[p] <= 1'b1;
+            wr_req[p].line    <= inject_wr[p] ? inject_line[p] :
+                stream_wr[p] ? stream_line : random_line();
+            wr_req[p].slot <= SlotWidth'($urandom);
             wr_req[p].partial <= BurstsPerLineMax'($urandom);
             inject_wr[p] = 1'b0;
           end
@@ -483,8 +486,9 @@ module tb_map_arb_env
 
   task automatic idle_traffic();
     for (int unsigned p = 0; p < PORTS; p++) begin
-      rd_rate[p] = 0;
-      wr_rate[p] = 0;
+      rd_rate[p]   = 0;
+      wr_rate[p]   = 0;
+      stream_wr[p] = 1'b0;
     end
   endtask
 
@@ -606,7 +610,7 @@ module tb_map_arb_env
     foreach (reserves[r]) begin
       for (int count = 0; count <= QUEUE_DEPTH; count++) begin
         cfg.rt_reserve = QueueCountWidth'(reserves[r]);
-        probe(1'b0, be, count, count + reserves[r] + BurstsPerLine < QUEUE_DEPTH, $sformatf(
+        probe(1'b0, be, count, count + reserves[r] + BurstsPerLine <= QUEUE_DEPTH, $sformatf(
               "best-effort read, reserve %0d", reserves[r]));
         if (PORTS > 1) begin
           cfg.rt_reserve = QueueCountWidth'(reserves[r]);
@@ -666,7 +670,7 @@ module tb_map_arb_env
     logic        [LineAddrWidth-1:0] line;
     int unsigned                     first;
     int unsigned                     second;
-    for (int offset = 0; offset < 5; offset++) begin
+    for (int offset = 0; offset < 8; offset++) begin
       first       = offset % PORTS;
       second      = (offset + 1) % PORTS;
       cfg.rt_en   = 1'b0;
@@ -675,7 +679,7 @@ module tb_map_arb_env
       line               = LineAddrWidth'({$urandom, $urandom});
       inject_line[first] = line;
       inject_wr[first]   = 1'b1;
-      cycles(offset % 3);
+      cycles(offset % (BurstsPerLine + 3));
       // The second copy differs only above the build's capacity
       inject_line[second] = line ^ (LineAddrWidth'(offset + 1) << LineBits);
       inject_wr[second]   = 1'b1;
@@ -846,6 +850,115 @@ module tb_map_arb_env
     end
   endtask
 
+  // One port rewrites a line without pause while another port writes it
+  // once. The writes of the line are served in the order of their first
+  // lookup, so the single write is answered within a few rewrites.
+  task automatic test_park_order();
+    logic        [LineAddrWidth-1:0] line;
+    int unsigned                     streamer;
+    int unsigned                     single;
+    int unsigned                     single_done;
+    int unsigned                     stream_before;
+    int unsigned                     waited;
+    for (int round = 0; round < 4; round++) begin
+      streamer    = round % PORTS;
+      single      = (round + 1) % PORTS;
+      cfg.rt_en   = 1'b0;
+      use_pool    = 1'b0;
+      retire_rate = 0;
+      idle_traffic();
+      line = LineAddrWidth'({$urandom, $urandom});
+      queue_one(streamer, line);
+
+      stream_line         = line;
+      stream_wr[streamer] = 1'b1;
+      single_done         = wr_done[single];
+      inject_line[single] = line ^ (LineAddrWidth'(round + 1) << LineBits);
+      inject_wr[single]   = 1'b1;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (p != streamer && p != single) wr_rate[p] = 50;
+      end
+      stream_before = wr_done[streamer];
+      retire_rate   = 20 + 20 * round;
+      waited        = 0;
+      while (wr_done[single] == single_done && waited < 3000) begin
+        cycles(1);
+        waited++;
+      end
+      check(wr_done[single] != single_done && wr_done[streamer] - stream_before <= 3, $sformatf(
+            "%s write of port %0d answered %0d after %0d rewrites of port %0d, %0d clocks",
+            build_name,
+            single,
+            wr_done[single] - single_done,
+            wr_done[streamer] - stream_before,
+            streamer,
+            waited
+            ));
+      drain("park order");
+    end
+  endtask
+
+  // A stop of admission sends the held line back to its port, nothing is
+  // queued until the restart, and the line is answered after it
+  task automatic test_stop_held();
+    logic        [LineAddrWidth-1:0] line;
+    int unsigned                     first;
+    int unsigned                     second;
+    int unsigned                     done_before;
+    int unsigned                     waited;
+    for (int round = 0; round < 4; round++) begin
+      first       = round % PORTS;
+      second      = (round + 1) % PORTS;
+      cfg.rt_en   = 1'b0;
+      use_pool    = 1'b0;
+      retire_rate = 0;
+      idle_traffic();
+      line = LineAddrWidth'({$urandom, $urandom});
+      queue_one(first, line);
+      keep_valid          = 1'b1;
+      keep_line           = line;
+      done_before         = wr_done[second];
+      inject_line[second] = line;
+      inject_wr[second]   = 1'b1;
+      cycles(4 + round);
+      check(lookup_shows(line), $sformatf("%s second write of a line not held", build_name));
+
+      admit_en = 1'b0;
+      cycles(1);
+      check(!wr_lookup_valid, $sformatf(
+            "%s held line still in the lookup stage after the stop", build_name));
+      keep_valid = 1'b0;
+      issue_line = line;
+      issue_left = BurstsPerLine;
+      cycles(30);
+      check(wr_done[second] == done_before && !wr_lookup_valid, $sformatf(
+            "%s held line admitted while admission is stopped", build_name));
+
+      // A line waiting in the write stage for room goes back as well
+      force_wq           = QUEUE_DEPTH;
+      admit_en           = 1'b1;
+      inject_line[first] = LineAddrWidth'({$urandom, $urandom});
+      inject_wr[first]   = 1'b1;
+      cycles(6);
+      admit_en = 1'b0;
+      cycles(2);
+      force_wq = -1;
+      cycles(20);
+      check(wr_done[second] == done_before && !qreq_valid, $sformatf(
+            "%s line queued while admission is stopped", build_name));
+
+      admit_en = 1'b1;
+      waited   = 0;
+      while (wr_done[second] == done_before && waited < 100) begin
+        cycles(1);
+        waited++;
+      end
+      check(wr_done[second] != done_before, $sformatf(
+            "%s held line not answered after the restart", build_name));
+      drain("stop held");
+    end
+  endtask
+
   task automatic test_random();
     for (int round = 0; round < 6; round++) begin
       cfg.map_mode   = map_mode_e'($urandom_range(2));
@@ -888,11 +1001,13 @@ module tb_map_arb_env
     keep_line      = '0;
     issue_left     = 0;
     issue_line     = '0;
+    stream_line    = '0;
     foreach (pool[i]) pool[i] = '0;
     for (int unsigned p = 0; p < PORTS; p++) begin
       inject_rd[p]   = 1'b0;
       inject_wr[p]   = 1'b0;
       inject_line[p] = '0;
+      stream_wr[p]   = 1'b0;
       rd_done[p]     = 0;
       wr_done[p]     = 0;
       rd_starts[p]   = 0;
@@ -913,6 +1028,8 @@ module tb_map_arb_env
       test_in_split();
       test_park();
       test_park_shared();
+      test_park_order();
+      test_stop_held();
     end
     test_random();
 

@@ -297,11 +297,12 @@ Each port is in one of three park states: none, parked (waiting for a WRITE of
 its line) or released (its WRITE has issued and it waits to be picked again).
 A line that is parked or released stays on its port's request channel with
 valid set, so that port's later writes wait behind it in the port and B order
-is kept. The ports that have been parked since their line last entered the
-lookup stage from the port are ranked by the clock of their first park in a
-park-order matrix. A port stays ranked while its line is parked, released or
-in the lookup stage, and leaves the ranking when the line moves to the write
-stage. A line ranked ahead of another is older.
+is kept. A port joins the ranking of a park-order matrix, behind every ranked
+port, in the clock in which its line is first parked or released. It stays
+ranked while its line is parked, released or back in the lookup stage, and
+leaves the ranking when the line moves to the write stage. A port ranked
+ahead of another is older, and every ranked port is older than an unranked
+one.
 
 A port waits for the lookup stage when it presents a write line, owns neither
 stage and is not parked. The pick fills the lookup stage from the first
@@ -322,8 +323,7 @@ writes of one line go on in the order of their first lookup.
 
 The outcome of a lookup is listed in the next table. A port is ahead of the
 line in the lookup stage when it is parked or released on the same line and
-is older, and every ranked port is older than a line that has never been
-parked.
+is older.
 
 .. list-table::
    :header-rows: 1
@@ -339,21 +339,23 @@ parked.
      - stays
    * - miss
      - a port is ahead, or admission stopped
-     - is released, and the pick fills the lookup stage in the same clock
+     - is released
    * - hit
      - admission open, no other port waits and no port is ahead
      - stays and is presented again, so the queued write stays urgent
    * - hit
      - another port waits, a port is ahead, or admission stopped
-     - is parked, and the pick fills the lookup stage in the same clock
+     - is parked
 
-A line that hits is therefore held, and a line that misses moves on, only
-while it is the oldest write of its line in ``map_arb``. A miss with a port
-ahead happens when the WRITE that releases that port issues in the clock of
-the pick, before the release is seen. A port that rewrites one line without pause cannot pass
-a write of another port parked on that line, because every rewrite finds the
-older port ranked ahead and parks behind it, and the WRITE that releases them
-both lets the older one be picked first.
+While admission is open, the pick fills the lookup stage in the clock in
+which its line is parked or released. A line that hits is held, and a line
+that misses moves on, only while it is the oldest write of its line in
+``map_arb``. A miss with a port ahead happens when the WRITE that releases
+that port issues in the clock of the pick, before the release is seen. A port
+that rewrites one line without pause cannot pass a write of another port
+parked on that line, because every rewrite finds the older port ranked ahead
+and parks behind it, and the WRITE that releases them both lets the older one
+be picked first.
 
 ``map_arb`` registers the rank, bank group, bank and column of every WRITE the
 scheduler issues and compares them in the next clock with the mapped address

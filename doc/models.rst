@@ -26,10 +26,17 @@ partial write issues a merge READ into the single merge slot and its WRITE
 fills lane 1 from the slot. Each port presents reads and writes on separate
 channels and has two write-buffer lines. The write path of ``pdc_map_arb``
 holds a lookup stage and a write stage, and its lookup compares the write
-queue and the line in the write stage. A line whose lookup hits stays in the
-lookup stage while no other port waits for it, and is parked when one does.
-Every WRITE releases the parked ports, and a parked port is also taken back
-into the lookup stage when no other port waits. B is sent at the queue write.
+queue, the scheduler's allocation register and the line in the write stage.
+The queue of the model stands for the valid entries and the allocation
+register together, because a burst is seen by the lookup from the clock after
+its queue write in both. A line whose lookup hits stays in the lookup stage
+while no other port waits and no older write of its line is parked or
+released, and is parked otherwise. A line that misses with an older write of
+its line parked or released gives way and is released. Parked and released
+ports are ranked in the order of their first park. Every WRITE releases the
+parked ports, released ports are taken back into the lookup stage first,
+oldest first, and a parked port, oldest first, when no other port waits. B
+is sent at the queue write.
 A read that meets a queued write takes a dependency on it. The scheduler
 issues any eligible command in any order, and READ data is captured at the
 READ and returned in order.
@@ -84,6 +91,9 @@ without its merge data. The properties are listed below.
      - The merge slot belongs to a queued partial write.
    * - Parking
      - A parked write is presented on its port and is in neither stage.
+   * - Park order
+     - No write is queued while a write of another port that was parked or
+       released at its first lookup is still unqueued.
    * - Progress
      - From every reachable state, a state with every transaction finished
        is reachable (rumur ``liveness``).
@@ -105,7 +115,9 @@ RTL compares the registered WRITE one clock later. A port that parks in the
 clock of the WRITE is released by it in the RTL, which in the model is the
 order in which the parking rule fires before the WRITE. Parking and the
 pick of the waiting port are two rules, where the RTL does both in one clock,
-so the model also reaches the state between them. With one line, every WRITE
+so the model also reaches the state between them. The park-order check
+compares against the writes that were parked or released when a write first
+entered the lookup stage, which is the order the ranking keeps. With one line, every WRITE
 is to the parked line, so the release on a WRITE to the same column of
 another row, which only repeats a lookup, is not modelled.
 
@@ -114,12 +126,17 @@ another row, which only repeats a lookup, is not modelled.
 
 The model leaves out the address map, the burst split, arbitration and the
 real-time reserve, which change the order of events but not the rules. It
+leaves out the stop of admission, in which ``pdc_map_arb`` sends every
+unstarted line back to its port, because no line is then looked up or
+queued. The map_arb unit bench checks the stop with a held line. It
 leaves out DM on, because partial writes then need no merge, and the taking of
 a filled merge slot by a reserved write, because that needs two queued lines.
 The scheduler's choice is free, so direction and bank rules are in the pick
 model instead. Every run is finite, so the liveness property cannot show a
-parked write starved by an endless write stream from other ports. The
-release bound under such a stream is checked by the map_arb unit bench.
+parked write starved by an endless write stream from other ports. The park
+order check shows the first overtaking of such a starvation instead, and the
+bound on the answer under an endless same-line stream is checked by the
+map_arb unit bench.
 
 3. Pick pipeline model
 ======================
@@ -258,8 +275,8 @@ not checked here.
 -----------
 
 The results of the last ``make model`` run are listed below. Each verifier
-ran on two threads of a shared machine under a load of about three times its
-core count, so the times are longer than on an idle machine. The same run
+ran on two threads of a shared eight-core machine under a load average of
+about 9 to 14, so the times are longer than on an idle machine. The same run
 found every counterexample of section 4.2.
 
 .. list-table::
@@ -271,14 +288,14 @@ found every counterexample of section 4.2.
      - Time
      - Result
    * - ``pdc_hazard``
-     - 2,814,701
-     - 7,329,200
-     - 180 s
+     - 4,376,941
+     - 11,268,144
+     - 126 s
      - no error
    * - ``pdc_pick``
      - 261,685
      - 3,979,308
-     - 234 s
+     - 86 s
      - no error
 
 4.2 Counterexamples
@@ -323,7 +340,10 @@ was found after the first half of that fix.
      - dependency
    * - 9
      - ``RETRY_LOOKS_UP`` (hazard)
-     - one write per line
+     - park order, which the search reaches before one write per line
+   * - 10
+     - ``PARK_ORDER`` (hazard)
+     - park order
 
 4.3 Test cases
 --------------
@@ -337,9 +357,12 @@ another bank or row is named.
    Without the hold both are queued.
 2. As case 1, with the second write presented so that its lookup falls in the
    clock in which the first is in the write stage of ``pdc_map_arb``. The
-   compare against the write stage holds it. The map_arb unit bench replays
-   this case with lookup offsets of 0 to 2 clocks and with the second address
-   differing only above the build's capacity.
+   compare against the write stage holds it. A lookup in the clock after the
+   last burst is held by the scheduler's allocation register instead. The
+   map_arb unit bench replays this case with the second write presented from
+   0 clocks up to two clocks more than the bursts of one line after the
+   first, which reaches the clock after the last burst, and with the second
+   address differing only above the build's capacity.
 3. Port 0 writes L and receives B. Port 1 then reads L. The read must return
    the new data, so its READ must follow the WRITE.
 4. A read of closed bank B is written in clock k - 1. In clock k its ACT-only
@@ -371,3 +394,13 @@ another bank or row is named.
    write skipped its repeated lookup, it would be queued as a second write of
    L. The map_arb unit bench replays this case with two to four ports and
    requires exactly one answer for each WRITE of the line.
+10. Port 0 writes L (full) and it is queued as T0. Port 0 then presents A1
+    of L and port 1 presents P1 of L. The lookup of P1 hits T0 and parks it
+    because port 0 waits. A1 takes the lookup stage and hits T0. Without the
+    park order A1 is held because no port waits, the WRITE of T0 releases
+    port 1, and A1 moves on and is queued while P1 is still unqueued. Repeated
+    for every later rewrite of L by port 0, P1 is never answered. With the
+    park order, A1 parks behind P1, and P1 is queued first. The map_arb unit
+    bench replays this case with one port rewriting L without pause and
+    requires the single write of the other port to be answered before three
+    rewrites.

@@ -14,7 +14,7 @@ MODEL_DEADLOCK_pdc_hazard := off
 MODEL_DEADLOCK_pdc_pick   := stuttering
 
 # Switches cleared one at a time; each must give a counterexample
-REPLAY_pdc_hazard := WRITE_HOLD IN_SPLIT_COMPARE READ_DEPENDS RETRY_LOOKS_UP
+REPLAY_pdc_hazard := WRITE_HOLD IN_SPLIT_COMPARE READ_DEPENDS RETRY_LOOKS_UP PARK_ORDER
 REPLAY_pdc_pick   := KILL_STALE HIT_FROM_COMMAND DEP_MASK_ISSUING TURN_NEEDS_BANK
 
 .PHONY: model model-pdc_hazard model-pdc_pick model-replay

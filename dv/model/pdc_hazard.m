@@ -21,6 +21,7 @@ const
   IN_SPLIT_COMPARE: true;   -- the lookup also compares the line being written
   READ_DEPENDS:     true;   -- a read that meets a queued write waits for it
   RETRY_LOOKS_UP:   true;   -- a released parked write repeats its lookup
+  PARK_ORDER:       true;   -- writes of the line go on in park order
 
 type
   port_t:  0..PORTS-1;
@@ -44,6 +45,8 @@ type
     partial: boolean;
     seq:     seq_t;         -- order of its WRITE at the DRAM
     before:  wmask_t;       -- writes answered before its AW
+    looked:  boolean;       -- has entered the lookup stage
+    behind:  wmask_t;       -- parked writes at its first lookup
   end;
 
   port_rec_t: record
@@ -53,6 +56,8 @@ type
     wr_present: wid_t;      -- write on the request channel, 0 for none
     buffered:   0..BUFFER;  -- write-buffer lines in use
     park:       park_state_t;
+    ranked:     boolean;
+    older:      array [port_t] of boolean;
   end;
 
   wq_entry_t: record
@@ -145,6 +150,49 @@ begin
   return exists p: port_t do waiting(p) end;
 end;
 
+function any_released(): boolean;
+begin
+  return exists p: port_t do ports[p].park = P_RELEASED end;
+end;
+
+-- No other port in the same park state parked before p
+function oldest(p: port_t): boolean;
+begin
+  return forall q: port_t do
+    q = p | ports[q].park != ports[p].park | !ports[q].older[p]
+  end;
+end;
+
+-- A port parked or released on the line parked before the lookup's port
+function ahead(): boolean;
+var g: port_t;
+begin
+  g := writes[lk_wid].port;
+  return exists q: port_t do
+    q != g & ports[q].park != P_NONE & (!ports[g].ranked | ports[q].older[g])
+  end;
+end;
+
+procedure join_rank(p: port_t);
+begin
+  if !ports[p].ranked then
+    ports[p].ranked := true;
+    for q: port_t do
+      ports[p].older[q] := false;
+      if q != p then ports[q].older[p] := ports[q].ranked; endif;
+    end;
+  endif;
+end;
+
+procedure leave_rank(p: port_t);
+begin
+  ports[p].ranked := false;
+  for q: port_t do
+    ports[p].older[q] := false;
+    ports[q].older[p] := false;
+  end;
+end;
+
 procedure flight_push(to_merge: boolean; p: port_t);
 begin
   assert flight_n < FLIGHT "in-flight read FIFO overflow";
@@ -198,6 +246,11 @@ begin
   if writes[w].state != W_PRESENTED then
     error "queue write of a write that is not presented";
   endif;
+  for v: wid_t do
+    if writes[w].behind[v] & writes[v].state = W_PRESENTED then
+      error "write passed an older parked write of its line";
+    endif;
+  end;
   writes[w].state := W_QUEUED;
   ports[writes[w].port].wr_present := 0;
 end;
@@ -228,6 +281,8 @@ ruleset p: port_t do
       writes[next_wid].partial := partial;
       writes[next_wid].seq := 0;
       writes[next_wid].before := answered();
+      writes[next_wid].looked := false;
+      for v: wid_t do writes[next_wid].behind[v] := false; end;
       ports[p].wr_present := next_wid;
       ports[p].buffered := ports[p].buffered + 1;
     end;
@@ -245,22 +300,37 @@ ruleset p: port_t do
     ports[p].rd := R_WAITING;
   end;
 
-  -- map_arb: a presented write enters the lookup stage. A parked write is
-  -- taken only when no other port waits.
+  -- map_arb: a presented write enters the lookup stage. With the park
+  -- order, released writes go first, oldest first, and a parked write is
+  -- taken, oldest first, only when no other port waits.
   rule "write to lookup"
     !lk_valid &
-    (waiting(p) | (ports[p].park = P_PARKED & !any_waiting()))
+    (PARK_ORDER ->
+       ((ports[p].park = P_RELEASED & oldest(p)) |
+        (waiting(p) & !any_released()) |
+        (ports[p].park = P_PARKED & oldest(p) & !any_released() & !any_waiting()))) &
+    (!PARK_ORDER ->
+       (waiting(p) | (ports[p].park = P_PARKED & !any_waiting())))
   ==>
+  var w: wid_t;
   begin
+    w := ports[p].wr_present;
+    if !writes[w].looked then
+      writes[w].looked := true;
+      for v: wid_t do
+        writes[w].behind[v] := v != 0 & writes[v].state = W_PRESENTED &
+          writes[v].port != p & ports[writes[v].port].park != P_NONE;
+      end;
+    endif;
     lk_valid := true;
-    lk_wid := ports[p].wr_present;
+    lk_wid := w;
     ports[p].park := P_NONE;
   end;
 
   -- Without the repeated lookup, a released write goes straight to the write
   -- stage
   rule "released write to write stage"
-    ports[p].park = P_RELEASED & !wb_valid
+    !RETRY_LOOKS_UP & ports[p].park = P_RELEASED & !wb_valid
   ==>
   begin
     wb_valid := true;
@@ -292,21 +362,40 @@ begin
 end;
 
 rule "lookup moves to empty write stage"
-  lk_valid & !wb_valid & !lookup_hit()
+  lk_valid & !wb_valid & !lookup_hit() & !(PARK_ORDER & ahead())
 ==>
 begin
+  leave_rank(writes[lk_wid].port);
   wb_valid := true;
   wb_wid := lk_wid;
   lk_valid := false;
   undefine lk_wid;
 end;
 
--- A held lookup gives way to a waiting port and parks
+-- A held lookup gives way to a waiting port and parks. With the park order
+-- it also parks behind an older write of its line.
 rule "lookup parks"
-  lk_valid & lookup_hit() & any_waiting()
+  lk_valid & lookup_hit() &
+  (any_waiting() | (PARK_ORDER & (any_released() | ahead())))
 ==>
+var g: port_t;
 begin
-  ports[writes[lk_wid].port].park := P_PARKED;
+  g := writes[lk_wid].port;
+  ports[g].park := P_PARKED;
+  if PARK_ORDER then join_rank(g); endif;
+  lk_valid := false;
+  undefine lk_wid;
+end;
+
+-- A miss behind an older write of the line gives way to it
+rule "lookup yields"
+  PARK_ORDER & lk_valid & !lookup_hit() & ahead()
+==>
+var g: port_t;
+begin
+  g := writes[lk_wid].port;
+  ports[g].park := P_RELEASED;
+  join_rank(g);
   lk_valid := false;
   undefine lk_wid;
 end;
@@ -316,9 +405,10 @@ rule "queue write, B response"
 ==>
 var move: boolean;
 begin
-  move := lk_valid & !lookup_hit();
+  move := lk_valid & !lookup_hit() & !(PARK_ORDER & ahead());
   queue_write(wb_wid);
   if move then
+    leave_rank(writes[lk_wid].port);
     wb_wid := lk_wid;
     lk_valid := false;
     undefine lk_wid;
@@ -376,7 +466,7 @@ ruleset i: qidx_t do
     for p: port_t do
       if rq[p].valid & rq[p].dep = w then rq[p].dep := 0; endif;
       if ports[p].park = P_PARKED then
-        ports[p].park := RETRY_LOOKS_UP ? P_NONE : P_RELEASED;
+        ports[p].park := (RETRY_LOOKS_UP & !PARK_ORDER) ? P_NONE : P_RELEASED;
       endif;
     end;
     wq[i].valid := false;
@@ -425,6 +515,8 @@ begin
     ports[p].wr_present := 0;
     ports[p].buffered := 0;
     ports[p].park := P_NONE;
+    ports[p].ranked := false;
+    for q: port_t do ports[p].older[q] := false; end;
     rq[p].valid := false;
     undefine rq[p].dep;
   end;
@@ -434,6 +526,8 @@ begin
     undefine writes[w].partial;
     writes[w].seq := 0;
     undefine writes[w].before;
+    writes[w].looked := false;
+    for v: wid_t do writes[w].behind[v] := false; end;
   end;
   next_wid := 0;
   lk_valid := false;

@@ -26,10 +26,20 @@ partial write issues a merge READ into the single merge slot and its WRITE
 fills lane 1 from the slot. Each port presents reads and writes on separate
 channels and has two write-buffer lines. The write path of ``pdc_map_arb``
 holds a lookup stage and a write stage, and its lookup compares the write
-queue and the line in the write stage. B is sent at the queue write. A read
-that meets a queued write takes a dependency on it. The scheduler issues any
-eligible command in any order, and READ data is captured at the READ and
-returned in order.
+queue, the scheduler's allocation register and the line in the write stage.
+The queue of the model stands for the valid entries and the allocation
+register together, because a burst is seen by the lookup from the clock after
+its queue write in both. A line whose lookup hits stays in the lookup stage
+while no other port waits and no older write of its line is parked or
+released, and is parked otherwise. A line that misses with an older write of
+its line parked or released gives way and is released. Parked and released
+ports are ranked in the order of their first park. Every WRITE releases the
+parked ports, released ports are taken back into the lookup stage first,
+oldest first, and a parked port, oldest first, when no other port waits. B
+is sent at the queue write.
+A read that meets a queued write takes a dependency on it. The scheduler
+issues any eligible command in any order, and READ data is captured at the
+READ and returned in order.
 
 The run sizes are listed below.
 
@@ -79,6 +89,11 @@ without its merge data. The properties are listed below.
      - At most one write of the line is in the write queue.
    * - Merge slot
      - The merge slot belongs to a queued partial write.
+   * - Parking
+     - A parked write is presented on its port and is in neither stage.
+   * - Park order
+     - No write is queued while a write of another port that was parked or
+       released at its first lookup is still unqueued.
    * - Progress
      - From every reachable state, a state with every transaction finished
        is reachable (rumur ``liveness``).
@@ -95,15 +110,33 @@ the write stage are evaluated on the state of the same clock, so the line in
 the lookup stage can move up in the clock in which the write stage writes its
 last burst.
 
+The model releases parked ports in the rule of the WRITE itself, where the
+RTL compares the registered WRITE one clock later. A port that parks in the
+clock of the WRITE is released by it in the RTL, which in the model is the
+order in which the parking rule fires before the WRITE. Parking and the
+pick of the waiting port are two rules, where the RTL does both in one clock,
+so the model also reaches the state between them. The park-order check
+compares against the writes that were parked or released when a write first
+entered the lookup stage, which is the order the ranking keeps. With one line, every WRITE
+is to the parked line, so the release on a WRITE to the same column of
+another row, which only repeats a lookup, is not modelled.
+
 2.4 Omissions
 -------------
 
 The model leaves out the address map, the burst split, arbitration and the
 real-time reserve, which change the order of events but not the rules. It
+leaves out the stop of admission, in which ``pdc_map_arb`` sends every
+unstarted line back to its port, because no line is then looked up or
+queued. The map_arb unit bench checks the stop with a held line. It
 leaves out DM on, because partial writes then need no merge, and the taking of
 a filled merge slot by a reserved write, because that needs two queued lines.
 The scheduler's choice is free, so direction and bank rules are in the pick
-model instead.
+model instead. Every run is finite, so the liveness property cannot show a
+parked write starved by an endless write stream from other ports. The park
+order check shows the first overtaking of such a starvation instead, and the
+bound on the answer under an endless same-line stream is checked by the
+map_arb unit bench.
 
 3. Pick pipeline model
 ======================
@@ -241,9 +274,10 @@ not checked here.
 4.1 Results
 -----------
 
-The results of ``make model`` are listed below. Each verifier ran on two
-threads of a shared machine, so the times vary with load by up to a factor of
-two.
+The results of the last ``make model`` run are listed below. Each verifier
+ran on two threads of a shared eight-core machine under a load average of
+about 9 to 14, so the times are longer than on an idle machine. The same run
+found every counterexample of section 4.2.
 
 .. list-table::
    :header-rows: 1
@@ -254,14 +288,14 @@ two.
      - Time
      - Result
    * - ``pdc_hazard``
-     - 2,688,749
-     - 6,927,280
-     - 67 s
+     - 4,376,941
+     - 11,268,144
+     - 126 s
      - no error
    * - ``pdc_pick``
      - 261,685
      - 3,979,308
-     - 127 s
+     - 86 s
      - no error
 
 4.2 Counterexamples
@@ -304,6 +338,12 @@ was found after the first half of that fix.
    * - 8
      - ``DEP_MASK_ISSUING`` (pick)
      - dependency
+   * - 9
+     - ``RETRY_LOOKS_UP`` (hazard)
+     - park order, which the search reaches before one write per line
+   * - 10
+     - ``PARK_ORDER`` (hazard)
+     - park order
 
 4.3 Test cases
 --------------
@@ -317,9 +357,12 @@ another bank or row is named.
    Without the hold both are queued.
 2. As case 1, with the second write presented so that its lookup falls in the
    clock in which the first is in the write stage of ``pdc_map_arb``. The
-   compare against the write stage holds it. The map_arb unit bench replays
-   this case with lookup offsets of 0 to 2 clocks and with the second address
-   differing only above the build's capacity.
+   compare against the write stage holds it. A lookup in the clock after the
+   last burst is held by the scheduler's allocation register instead. The
+   map_arb unit bench replays this case with the second write presented from
+   0 clocks up to two clocks more than the bursts of one line after the
+   first, which reaches the clock after the last burst, and with the second
+   address differing only above the build's capacity.
 3. Port 0 writes L and receives B. Port 1 then reads L. The read must return
    the new data, so its READ must follow the WRITE.
 4. A read of closed bank B is written in clock k - 1. In clock k its ACT-only
@@ -344,3 +387,20 @@ another bank or row is named.
    issues in clock k + 1, the clock in which the read's dependency settles. If
    the settle ignores the issuing WRITE, the read waits for a slot that has
    been freed, and hangs or waits on an unrelated write.
+9. Port 0 writes L (full) and it is queued. Port 0 and port 1 then both write
+   L. The lookup of port 0 hits and parks it because port 1 waits, and the
+   lookup of port 1 hits and holds. The WRITE of the queued line releases
+   port 0, and the line of port 1 moves on and is queued. If the released
+   write skipped its repeated lookup, it would be queued as a second write of
+   L. The map_arb unit bench replays this case with two to four ports and
+   requires exactly one answer for each WRITE of the line.
+10. Port 0 writes L (full) and it is queued as T0. Port 0 then presents A1
+    of L and port 1 presents P1 of L. The lookup of P1 hits T0 and parks it
+    because port 0 waits. A1 takes the lookup stage and hits T0. Without the
+    park order A1 is held because no port waits, the WRITE of T0 releases
+    port 1, and A1 moves on and is queued while P1 is still unqueued. Repeated
+    for every later rewrite of L by port 0, P1 is never answered. With the
+    park order, A1 parks behind P1, and P1 is queued first. The map_arb unit
+    bench replays this case with one port rewriting L without pause and
+    requires the single write of the other port to be answered before three
+    rewrites.

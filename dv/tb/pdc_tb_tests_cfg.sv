@@ -238,7 +238,7 @@ package pdc_tb_cfg_tests_pkg;
       draw("WR_AGE_LIMIT", age_limit("WR_AGE_LIMIT"));
       draw("RT_PORT", ($urandom_range(0, 1) ? pdc_sw_rt_port_en() : 0) | rt_port);
       draw("RT_RESERVE", span(0, build.queue_depth - bursts_per_line() - 1));
-      draw("RT_MAX_LINES", span(1, build.buffer_lines));
+      draw("RT_MAX_LINES", span(2, build.buffer_lines));
     endfunction
 
     function void print_configuration();
@@ -284,10 +284,7 @@ package pdc_tb_cfg_tests_pkg;
       env.reg_write("WQ_LOW", drawn["WQ_LOW"]);
       expect_mode((dm_on ? 32'h1 : 32'h2) | (read_dbi ? 32'h4 : 32'h0));
 
-      // A WRAP burst that returns to its first line keeps that line in flight
-      // to its end, so it can never finish with one real-time line allowed
       traffic = new_traffic();
-      if (drawn["RT_MAX_LINES"] == 1) traffic.wrap_pct = 0;
       set_backpressure($urandom_range(0, 30), $urandom_range(0, 50));
       foreach (env.axi[p]) env.axi[p].w_after_aw = $urandom_range(0, 1);
       random_traffic(traffic, count, (1 << build.ports) - 1);

@@ -184,3 +184,53 @@ S6.
      - The real-time port holds at most ``RT_MAX_LINES`` lines in flight,
        and the bound adds the service of the earlier lines.
      - ``target2`` (four real-time lines in flight); ``unit-axi_port`` real-time line limit
+
+1.3 Review of write parking
+---------------------------
+
+Parking a same-line write outside the arbiter (architecture section 4.3)
+changed the architecture, so the change was reviewed in the same way before
+its RTL was accepted. The findings are numbered A1 to A3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Port 1's write of line L parks behind a queued write of port 0.
+       Port 0 rewrites L, its next write is held in the lookup stage, and
+       the WRITE that releases port 1 also lets port 0's newer write into
+       the queue first. Port 1 parks again on every rewrite and never gets
+       its B.
+     - high
+     - Writes of one line are served in arrival order. A line that finds an
+       older parked or released write of its line parks behind it, and
+       released ports are picked first, oldest park first.
+     - ``unit-map_arb`` case ``test_park_order``; hazard model switch
+       ``PARK_ORDER`` (counterexample 10)
+   * - A2
+     - A line held in the lookup stage when a quiesce stops admission moves
+       into the write stage once its twin's WRITE issues. The queues are
+       seen empty in between, so the mode change or SRE goes out while an
+       answered write is still on its way into the queue.
+     - medium
+     - While admission is stopped a hit parks and a miss releases, and a line
+       in the write stage that has not started is returned to its port. A
+       split already started finishes within the maintenance unit's drain
+       guard.
+     - ``unit-map_arb`` case ``test_stop_held``; system tests
+       ``quiesce_sr`` and ``quiesce_mrs``
+   * - A3
+     - The lookup as written compared the queue entries and the write stage
+       only. A line whose last burst sits in the scheduler's allocation
+       register would miss, and a second write of the line would be queued.
+     - low
+     - The allocation register is named in the lookup. The RTL already
+       compared it.
+     - ``unit-map_arb`` case ``test_in_split`` (lookup offsets up to the
+       clock after the last burst)

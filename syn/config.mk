@@ -33,8 +33,11 @@ export VERILOG_DEFINES         = -DPDC_ASAP7_MACROS
 # Macros and corners
 # =============================================================================
 
-export ADDITIONAL_LEFS         = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS         = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+# pdc_ram_1p picks 64x256 tiles at DQ 64 and 128x64 tiles at DQ 16 and 32.
+PDC_MACROS                     = fakeram7_64x256 fakeram7_128x64
+
+export ADDITIONAL_LEFS         = $(foreach macro,$(PDC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS         = $(foreach macro,$(PDC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 export CORNER                  = WC
 export CORNERS                 = WC BC

@@ -18,7 +18,7 @@ VERILATOR       ?= verilator
 SLANG           ?= slang
 YOSYS           ?= yosys
 
-.PHONY: all ci lint test elab formal model mutants coverage synth pnr format clean
+.PHONY: all ci lint test elab formal model mutants coverage synth pnr gate format clean
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -80,6 +80,7 @@ mutants:
 # -----------------------------------------------------------------------------
 
 include syn/synth.mk
+include dv/gate/gate.mk
 
 format:
 	verible-verilog-format --flagfile=.verible-format --inplace $(shell find rtl dv -name '*.sv')

@@ -2,8 +2,6 @@
 # constraint.sdc : clock and port delays, ASAP7 picoseconds
 # =============================================================================
 
-current_design pdc_top
-
 set clk_name         clk
 set clk_port_name    clk_i
 set clk_period       1875

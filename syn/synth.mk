@@ -7,8 +7,9 @@ BUILD_DIR       ?= $(PDC_ROOT)/build
 FLOW_HOME       ?= /opt/orfs/flow
 FLOW_CORES      ?= 2
 SYNTH_DIR       ?= $(BUILD_DIR)/synth
-PNR_DIR         ?= $(BUILD_DIR)/pnr
 PNR_BUILD       ?= layout
+PNR_UNIT        ?= pdc_top
+PNR_DIR         ?= $(BUILD_DIR)/pnr/$(PNR_UNIT)
 PNR_CORES       ?= 3
 
 # Top parameters of the layout build as name and value pairs
@@ -23,7 +24,7 @@ FLOW_MAKE = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 
 SYNTH_FLOW = $(FLOW_MAKE) WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(FLOW_CORES)
 PNR_FLOW   = $(FLOW_MAKE) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) \
-             VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
+             DESIGN_NAME=$(PNR_UNIT) VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
 
 FLOW_SUBDIR  = asap7/pdc/base
 PNR_NETLIST  = $(PNR_DIR)/results/$(FLOW_SUBDIR)/1_2_yosys.v
@@ -55,7 +56,8 @@ synth-report:
 # Layout of the reduced build
 # =============================================================================
 
-# The default build is far past 40,000 cells, so layout runs rtl/builds/layout.f.
+# The default build is far past 40,000 cells, so layout runs rtl/builds/layout.f,
+# whole or one unit at a time (PNR_UNIT). Parameters a unit lacks are ignored.
 pnr-synth:
 	@mkdir -p $(PNR_DIR)
 	$(PNR_FLOW) synth > $(PNR_DIR)/synth.log 2>&1 || \

@@ -1,38 +1,41 @@
 #!/usr/bin/env bash
 # =============================================================================
-# report.sh : cells, macros and slow-corner slack per unit
+# report.sh : cells, macros and slack per unit at both corners
 # =============================================================================
 
 set -euo pipefail
 
-results=${1:?usage: report.sh RESULTS_DIR REPORTS_DIR}
-reports=${2:?usage: report.sh RESULTS_DIR REPORTS_DIR}
+usage="usage: report.sh RESULTS_DIR REPORTS_DIR"
+results=${1:?$usage}
+reports=${2:?$usage}
 netlist=$results/1_2_yosys.v
 sdc=$results/1_synth.sdc
-script=$reports/synth_units.tcl
-summary=$reports/synth_units.txt
-paths=$reports/synth_unit_paths.txt
+corners=(WC BC)
 
 for file in "$netlist" "$sdc"; do
   if [[ ! -s $file ]]; then
-    echo "report.sh: missing $file" >&2
+    echo "make synth: missing $file" >&2
     exit 1
   fi
 done
-if [[ -z ${WC_LIB_FILES:-} ]]; then
-  echo "report.sh: WC_LIB_FILES is empty" >&2
-  exit 1
-fi
+for corner in "${corners[@]}"; do
+  libs=${corner}_LIB_FILES
+  if [[ -z ${!libs:-} ]]; then
+    echo "make synth: $libs is empty" >&2
+    exit 1
+  fi
+done
 
 mkdir -p "$reports"
-rm -f "$summary" "$paths"
 
 # =============================================================================
-# Timing script
+# Timing script, one run per corner
 # =============================================================================
 
-cat > "$script" << EOF
-foreach lib {$WC_LIB_FILES} {
+write_script() {
+  local corner=$1 libs=$2 summary=$3 paths=$4
+  cat << EOF
+foreach lib {$libs} {
   read_liberty \$lib
 }
 read_verilog $netlist
@@ -79,36 +82,39 @@ foreach cell [get_cells -hierarchical *] {
   }
 }
 
-# Worst endpoint
+# Worst setup and hold endpoint
 set worst [dict create]
 foreach pin [concat [all_registers -data_pins] \$macro_inputs [all_outputs]] {
-  set slack [get_property \$pin slack_max]
-  if {![string is double -strict \$slack]} {
-    continue
-  }
   set unit [unit_of [get_full_name \$pin]]
-  if {![dict exists \$worst \$unit] || \$slack < [lindex [dict get \$worst \$unit] 0]} {
-    dict set worst \$unit [list \$slack \$pin]
+  foreach check {max min} {
+    set slack [get_property \$pin slack_\$check]
+    if {![string is double -strict \$slack]} {
+      continue
+    }
+    if {![dict exists \$worst \$unit,\$check]
+        || \$slack < [lindex [dict get \$worst \$unit,\$check] 0]} {
+      dict set worst \$unit,\$check [list \$slack \$pin]
+    }
   }
 }
 
-# Summary table
-set units [lsort -unique [concat [dict keys \$worst] [lmap key [dict keys \$count] {lindex [split \$key ,] 0}]]]
-set total_cells 0
-set total_macros 0
-set total_slack {}
-set line [format "%-14s %8s %7s %10s %7s" unit cells macros slack_ps levels]
+# Summary lines: unit, cells, macros, setup, hold, levels of the setup path
+set units [lsort -unique [lmap key [concat [dict keys \$count] [dict keys \$worst]] {
+  lindex [split \$key ,] 0
+}]]
 sta::redirect_file_begin $summary
-puts \$line
 foreach unit \$units {
   set cells [expr {[dict exists \$count \$unit,cells] ? [dict get \$count \$unit,cells] : 0}]
   set macros [expr {[dict exists \$count \$unit,macros] ? [dict get \$count \$unit,macros] : 0}]
-  incr total_cells \$cells
-  incr total_macros \$macros
-  set slack -
+  set setup -
+  set hold -
   set levels -
-  if {[dict exists \$worst \$unit]} {
-    lassign [dict get \$worst \$unit] slack pin
+  if {[dict exists \$worst \$unit,min]} {
+    set hold [format %.0f [lindex [dict get \$worst \$unit,min] 0]]
+  }
+  if {[dict exists \$worst \$unit,max]} {
+    lassign [dict get \$worst \$unit,max] slack pin
+    set setup [format %.0f \$slack]
     set path [find_timing_paths -to \$pin -path_delay max]
     set levels 0
     set through {}
@@ -124,51 +130,92 @@ foreach unit \$units {
         }
       }
     }
-    if {\$total_slack eq "" || \$slack < \$total_slack} {
-      set total_slack \$slack
-    }
-    set slack [format %.0f \$slack]
-    set start [get_full_name [get_property \$path startpoint]]
-    dict set worst \$unit [list \$slack \$pin \$start \$through]
+    dict set worst \$unit,path [list \$pin [get_full_name [get_property \$path startpoint]] \$through]
   }
-  puts [format "%-14s %8d %7d %10s %7s" \$unit \$cells \$macros \$slack \$levels]
+  puts "\$unit \$cells \$macros \$setup \$hold \$levels"
 }
-puts [format "%-14s %8d %7d %10.0f %7s" total \$total_cells \$total_macros \$total_slack -]
 sta::redirect_file_end
 
-# Worst path of every unit
+# Worst setup path of every unit
 sta::redirect_file_begin $paths
 foreach unit \$units {
-  if {[dict exists \$worst \$unit]} {
-    lassign [dict get \$worst \$unit] slack pin start through
+  if {[dict exists \$worst \$unit,path]} {
+    lassign [dict get \$worst \$unit,path] pin start through
     puts "\$unit: \$start -> [get_full_name \$pin]"
-    foreach {instance count} \$through {
-      puts [format "  %4d levels in %s" \$count [expr {\$instance eq "" ? "pdc_top" : \$instance}]]
+    foreach {instance levels} \$through {
+      puts [format "  %4d levels in %s" \$levels [expr {\$instance eq "" ? "pdc_top" : \$instance}]]
     }
     report_checks -to \$pin -path_delay max -fields {fanout} -digits 0
   }
 }
 sta::redirect_file_end
 EOF
-
-sta -no_init -no_splash -exit "$script" > "$reports/synth_units.log" 2>&1 || {
-  tail -n 20 "$reports/synth_units.log" >&2
-  exit 1
 }
-if ! grep -q '^total ' "$summary"; then
-  tail -n 20 "$reports/synth_units.log" >&2
-  exit 1
-fi
 
-cat "$summary"
-sed -n '/^[a-z_]*: \|^  .* levels in /p' "$paths"
+for corner in "${corners[@]}"; do
+  libs=${corner}_LIB_FILES
+  script=$reports/synth_units_$corner.tcl
+  summary=$reports/synth_units_$corner.txt
+  paths=$reports/synth_unit_paths_$corner.txt
+  log=$reports/synth_units_$corner.log
+  rm -f "$summary" "$paths"
+  write_script "$corner" "${!libs}" "$summary" "$paths" > "$script"
+  if ! sta -no_init -no_splash -exit "$script" > "$log" 2>&1 || [[ ! -s $summary ]]; then
+    tail -n 20 "$log" >&2
+    echo "make synth: timing at $corner failed, see $log" >&2
+    exit 1
+  fi
+done
 
 # =============================================================================
-# Verdict
+# Table and verdict
 # =============================================================================
 
-worst=$(awk '$1 == "total" { print $4 }' "$summary")
-if (( worst < 0 )); then
-  echo "report.sh: setup slack $worst ps at the slow corner" >&2
-  exit 1
-fi
+table=$reports/synth_units.txt
+awk '
+  FNR == 1 { corner++ }
+  NF != 6 { print "make synth: unparsed line in " FILENAME ": " $0 > "/dev/stderr"; bad = 1; next }
+  corner == 1 { order[++units] = $1; cells[$1] = $2; macros[$1] = $3; wc_setup[$1] = $4;
+                wc_hold[$1] = $5; levels[$1] = $6 }
+  corner == 2 { bc_setup[$1] = $4; bc_hold[$1] = $5 }
+  function worst(current, value) {
+    return (value == "-" || (current != "-" && current <= value + 0)) ? current : value + 0
+  }
+  END {
+    if (bad || units == 0) exit 1
+    format = "%-14s %8s %7s %9s %9s %9s %9s %7s\n"
+    printf format, "unit", "cells", "macros", "WC_setup", "WC_hold", "BC_setup", "BC_hold", "levels"
+    total_wc_setup = total_wc_hold = total_bc_setup = total_bc_hold = "-"
+    for (i = 1; i <= units; i++) {
+      unit = order[i]
+      printf format, unit, cells[unit], macros[unit], wc_setup[unit], wc_hold[unit],
+             bc_setup[unit], bc_hold[unit], levels[unit]
+      total_cells += cells[unit]
+      total_macros += macros[unit]
+      total_wc_setup = worst(total_wc_setup, wc_setup[unit])
+      total_wc_hold = worst(total_wc_hold, wc_hold[unit])
+      total_bc_setup = worst(total_bc_setup, bc_setup[unit])
+      total_bc_hold = worst(total_bc_hold, bc_hold[unit])
+    }
+    printf format, "total", total_cells, total_macros, total_wc_setup, total_wc_hold,
+           total_bc_setup, total_bc_hold, "-"
+  }
+' "$reports/synth_units_WC.txt" "$reports/synth_units_BC.txt" > "$table"
+
+echo "make synth: slack in ps per unit, ideal clock, 1875 ps"
+cat "$table"
+sed -n '/^[a-z_]*: \|^  .* levels in /p' "$reports/synth_unit_paths_WC.txt"
+
+read -r wc_setup wc_hold bc_setup bc_hold < <(awk '$1 == "total" { print $4, $5, $6, $7 }' "$table")
+status=0
+for figure in "WC setup $wc_setup" "WC hold $wc_hold" "BC setup $bc_setup" "BC hold $bc_hold"; do
+  read -r corner check slack <<< "$figure"
+  if [[ $slack == - ]]; then
+    echo "make synth: no $check slack at $corner" >&2
+    status=1
+  elif ((slack < 0)); then
+    echo "make synth: $check slack $slack ps at $corner" >&2
+    status=1
+  fi
+done
+exit $status

@@ -27,20 +27,28 @@ PNR_FLOW   = $(FLOW_MAKE) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) \
              DESIGN_NAME=$(PNR_UNIT) VERILOG_TOP_PARAMS="$(PNR_PARAMS)"
 
 FLOW_SUBDIR  = asap7/pdc/base
-PNR_NETLIST  = $(PNR_DIR)/results/$(FLOW_SUBDIR)/1_2_yosys.v
+PNR_NETLIST  = $(BUILD_DIR)/pnr/pdc_top/results/$(FLOW_SUBDIR)/1_2_yosys.v
+
+# The units of the layout build, each under 40,000 cells. pdc_axi_port is
+# laid out as its read and write halves, which hold all but its glue.
+PNR_UNITS ?= pdc_axi_port_rd pdc_axi_port_wr pdc_map_arb pdc_sched pdc_timing \
+             pdc_maint pdc_datapath pdc_dfi pdc_csr
+
+SYNTH_REPORTS ?= $(SYNTH_DIR)/reports/$(FLOW_SUBDIR)
 
 # Library lists as the flow resolves them
-flow_libs = $$($(SYNTH_FLOW) print-$(1) | sed -n 's/^$(1): //p')
+flow_libs = $$($(FLOW_MAKE) WORK_HOME=$(BUILD_DIR)/flow print-$(1) | sed -n 's/^$(1): //p')
 
-REPORT_CMD = WC_LIB_FILES="$(call flow_libs,WC_LIB_FILES)" \
-             BC_LIB_FILES="$(call flow_libs,BC_LIB_FILES)" \
-             $(PDC_ROOT)/syn/report.sh $(SYNTH_DIR)/results/$(FLOW_SUBDIR) \
-             $(SYNTH_DIR)/reports/$(FLOW_SUBDIR)
+LIB_ENV = WC_LIB_FILES="$(call flow_libs,WC_LIB_FILES)" \
+          BC_LIB_FILES="$(call flow_libs,BC_LIB_FILES)"
 
-.PHONY: synth synth-report pnr pnr-synth pnr-report depth
+REPORT_CMD = $(LIB_ENV) $(PDC_ROOT)/syn/report.sh $(SYNTH_DIR)/results/$(FLOW_SUBDIR) \
+             $(SYNTH_REPORTS)
+
+.PHONY: synth synth-report pnr pnr-unit pnr-synth pnr-report depth
 
 # =============================================================================
-# Synthesis and timing of the default build
+# Synthesis and timing of the default build at both corners
 # =============================================================================
 
 synth:
@@ -56,23 +64,32 @@ synth-report:
 # Layout of the reduced build
 # =============================================================================
 
-# The default build is far past 40,000 cells, so layout runs rtl/builds/layout.f,
-# whole or one unit at a time (PNR_UNIT). Parameters a unit lacks are ignored.
+# The layout build is also far past 40,000 cells, so make pnr lays out its
+# units one after another. PNR_UNITS=pdc_top lays it out whole. Parameters
+# that a unit does not have are ignored.
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
+
+pnr-unit:
+	@mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) > $(PNR_DIR)/pnr.log 2>&1 || \
+	  { tail -n 40 $(PNR_DIR)/pnr.log; echo "make pnr: $(PNR_UNIT) failed in the flow"; exit 1; }
+	$(LIB_ENV) $(PDC_ROOT)/syn/layout_report.sh $(PNR_DIR) $(FLOW_SUBDIR)
+
+pnr-report:
+	$(LIB_ENV) $(PDC_ROOT)/syn/layout_report.sh $(PNR_DIR) $(FLOW_SUBDIR)
+
+# Synthesis only, for the cell count and the gate-level test
 pnr-synth:
 	@mkdir -p $(PNR_DIR)
 	$(PNR_FLOW) synth > $(PNR_DIR)/synth.log 2>&1 || \
 	  { tail -n 40 $(PNR_DIR)/synth.log; exit 1; }
-	@grep -A 1 "Chip area for top module" $(PNR_DIR)/reports/$(FLOW_SUBDIR)/synth_stat.txt || true
-	@grep -m 1 -i "cells$$\|number of cells" $(PNR_DIR)/reports/$(FLOW_SUBDIR)/synth_stat.txt || true
-
-pnr:
-	@mkdir -p $(PNR_DIR)
-	$(PNR_FLOW) > $(PNR_DIR)/pnr.log 2>&1 || \
-	  { tail -n 40 $(PNR_DIR)/pnr.log; exit 1; }
-	$(PDC_ROOT)/syn/layout_report.sh $(PNR_DIR) $(FLOW_SUBDIR)
-
-pnr-report:
-	$(PDC_ROOT)/syn/layout_report.sh $(PNR_DIR) $(FLOW_SUBDIR)
+	@grep -E "^ +[0-9]+ +[0-9.E+]+ +cells$$" $(PNR_DIR)/reports/$(FLOW_SUBDIR)/synth_stat.txt | tail -n 1
+	@grep "Chip area for top module" $(PNR_DIR)/reports/$(FLOW_SUBDIR)/synth_stat.txt
 
 # =============================================================================
 # Gate depth of one unit

@@ -27,7 +27,7 @@ gate-tools:
 
 # The flow decides whether the layout build needs synthesis again.
 $(PNR_NETLIST): FORCE
-	$(MAKE) --no-print-directory pnr-synth
+	$(MAKE) --no-print-directory pnr-synth PNR_UNIT=pdc_top
 
 gate: gate-tools $(GATE_NETLIST)
 	@test -s $(GATE_CELLS)/empty.v || { echo "gate: no ASAP7 cell models in $(GATE_CELLS)"; exit 1; }

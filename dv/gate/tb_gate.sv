@@ -84,60 +84,60 @@ module tb_gate #(
   // Netlist
   // ===========================================================================
 
-  logic [                  PORTS-1:0] awvalid;
-  logic [                  PORTS-1:0] awready;
-  logic [          PORTS*IdWidth-1:0] awid;
-  logic [        PORTS*AddrWidth-1:0] awaddr;
-  logic [                PORTS*8-1:0] awlen;
-  logic [                PORTS*3-1:0] awsize;
-  logic [                PORTS*2-1:0] awburst;
-  logic [                  PORTS-1:0] wvalid;
-  logic [                  PORTS-1:0] wready;
-  logic [        PORTS*DataWidth-1:0] wdata;
-  logic [        PORTS*StrbWidth-1:0] wstrb;
-  logic [                  PORTS-1:0] wlast;
-  logic [                  PORTS-1:0] bvalid;
-  logic [          PORTS*IdWidth-1:0] bid;
-  logic [                PORTS*2-1:0] bresp;
-  logic [                  PORTS-1:0] arvalid;
-  logic [                  PORTS-1:0] arready;
-  logic [          PORTS*IdWidth-1:0] arid;
-  logic [        PORTS*AddrWidth-1:0] araddr;
-  logic [                PORTS*8-1:0] arlen;
-  logic [                PORTS*3-1:0] arsize;
-  logic [                PORTS*2-1:0] arburst;
-  logic [                  PORTS-1:0] rvalid;
-  logic [          PORTS*IdWidth-1:0] rid;
-  logic [        PORTS*DataWidth-1:0] rdata;
-  logic [                PORTS*2-1:0] rresp;
-  logic [                  PORTS-1:0] rlast;
+  logic [              PORTS-1:0] awvalid;
+  logic [              PORTS-1:0] awready;
+  logic [      PORTS*IdWidth-1:0] awid;
+  logic [    PORTS*AddrWidth-1:0] awaddr;
+  logic [            PORTS*8-1:0] awlen;
+  logic [            PORTS*3-1:0] awsize;
+  logic [            PORTS*2-1:0] awburst;
+  logic [              PORTS-1:0] wvalid;
+  logic [              PORTS-1:0] wready;
+  logic [    PORTS*DataWidth-1:0] wdata;
+  logic [    PORTS*StrbWidth-1:0] wstrb;
+  logic [              PORTS-1:0] wlast;
+  logic [              PORTS-1:0] bvalid;
+  logic [      PORTS*IdWidth-1:0] bid;
+  logic [            PORTS*2-1:0] bresp;
+  logic [              PORTS-1:0] arvalid;
+  logic [              PORTS-1:0] arready;
+  logic [      PORTS*IdWidth-1:0] arid;
+  logic [    PORTS*AddrWidth-1:0] araddr;
+  logic [            PORTS*8-1:0] arlen;
+  logic [            PORTS*3-1:0] arsize;
+  logic [            PORTS*2-1:0] arburst;
+  logic [              PORTS-1:0] rvalid;
+  logic [      PORTS*IdWidth-1:0] rid;
+  logic [    PORTS*DataWidth-1:0] rdata;
+  logic [            PORTS*2-1:0] rresp;
+  logic [              PORTS-1:0] rlast;
 
-  logic                               psel;
-  logic                               penable;
-  logic                               pwrite;
-  logic [                       11:0] paddr;
-  logic [                       31:0] pwdata;
-  logic                               pready;
-  logic [                       31:0] prdata;
-  logic                               pslverr;
+  logic                           psel;
+  logic                           penable;
+  logic                           pwrite;
+  logic [                   11:0] paddr;
+  logic [                   31:0] pwdata;
+  logic                           pready;
+  logic [                   31:0] prdata;
+  logic                           pslverr;
 
-  logic [                 Phases-1:0] dfi_act_n;
-  logic [    Phases*DfiAddrWidth-1:0] dfi_address;
-  logic [               Phases*2-1:0] dfi_bank;
-  logic [               Phases*2-1:0] dfi_bg;
-  logic [           Phases*RANKS-1:0] dfi_cs_n;
-  logic [           Phases*RANKS-1:0] dfi_cke;
-  logic [           Phases*RANKS-1:0] dfi_odt;
-  logic                               dfi_reset_n;
-  logic [                 Phases-1:0] dfi_wrdata_en;
-  logic [Phases*2*DQ_WIDTH-1:0] dfi_wrdata;
-  logic [Phases*DQ_WIDTH/4-1:0] dfi_wrdata_mask;
-  logic [                 Phases-1:0] dfi_rddata_en;
-  logic [Phases*2*DQ_WIDTH-1:0] dfi_rddata;
-  logic [                 Phases-1:0] dfi_rddata_valid;
-  logic                               dfi_init_start;
-  logic                               dfi_init_complete;
-  logic                               irq;
+  logic [             Phases-1:0] dfi_act_n;
+  logic [Phases*DfiAddrWidth-1:0] dfi_address;
+  logic [           Phases*2-1:0] dfi_bank;
+  logic [           Phases*2-1:0] dfi_bg;
+  logic [       Phases*RANKS-1:0] dfi_cs_n;
+  logic [       Phases*RANKS-1:0] dfi_cke;
+  logic [       Phases*RANKS-1:0] dfi_odt;
+  logic                           dfi_reset_n;
+  logic [             Phases-1:0] dfi_wrdata_en;
+  logic [  Phases*2*DQ_WIDTH-1:0] dfi_wrdata;
+  logic [  Phases*DQ_WIDTH/4-1:0] dfi_wrdata_mask;
+  logic [             Phases-1:0] dfi_rddata_en;
+  logic [  Phases*2*DQ_WIDTH-1:0] dfi_rddata;
+  logic [             Phases-1:0] dfi_rddata_valid;
+  logic                           dfi_init_start;
+  logic                           dfi_init_complete;
+  logic                           irq;
 
   pdc_top u_dut (
       .clk_i              (clk),
@@ -268,24 +268,24 @@ module tb_gate #(
 
   // Bursts are stored by rank, bank group, bank, row and column as the
   // commands name them, so the address map is not modeled here.
-  logic [              31:0] store_key     [StoreSize];
-  logic [2*DataWidth-1:0] store_data    [StoreSize];
-  int                        store_count;
+  logic [           31:0] store_key        [    StoreSize];
+  logic [2*DataWidth-1:0] store_data       [    StoreSize];
+  int                     store_count;
 
-  logic [              17:0] open_row      [4*4*RANKS];
+  logic [           17:0] open_row         [    4*4*RANKS];
 
-  logic [              31:0] pending_key   [PendingWrites];
-  int                        pending_clock [PendingWrites];
-  bit                        pending_valid [PendingWrites];
+  logic [           31:0] pending_key      [PendingWrites];
+  int                     pending_clock    [PendingWrites];
+  bit                     pending_valid    [PendingWrites];
 
-  logic [              31:0] read_key      [ReadFifoDepth];
-  int                        read_head;
-  int                        read_tail;
-  bit                        read_beat;
-  logic [         ReadDelay-1:0] read_enable_pipe;
+  logic [           31:0] read_key         [ReadFifoDepth];
+  int                     read_head;
+  int                     read_tail;
+  bit                     read_beat;
+  logic [  ReadDelay-1:0] read_enable_pipe;
 
-  int                        wr_latency;
-  int                        wr_data_delay;
+  int                     wr_latency;
+  int                     wr_data_delay;
 
   function automatic int store_find(input logic [31:0] key);
     for (int i = 0; i < store_count; i++) begin
@@ -295,9 +295,8 @@ module tb_gate #(
   endfunction
 
   task automatic store_write(input logic [31:0] key, input bit beat,
-                             input logic [DataWidth-1:0] data,
-                             input logic [StrbWidth-1:0] mask);
-    int index;
+                             input logic [DataWidth-1:0] data, input logic [StrbWidth-1:0] mask);
+    int                   index;
     logic [DataWidth-1:0] merged;
 
     index = store_find(key);
@@ -306,10 +305,10 @@ module tb_gate #(
         fail("PHY store full");
         return;
       end
-      index                    = store_count;
-      store_count              = store_count + 1;
-      store_key[index]         = key;
-      store_data[index]        = '0;
+      index             = store_count;
+      store_count       = store_count + 1;
+      store_key[index]  = key;
+      store_data[index] = '0;
     end
 
     // DM is on after reset: a mask bit of 1 keeps the stored byte
@@ -368,7 +367,7 @@ module tb_gate #(
           fail("too many reads pending in the PHY");
         end else begin
           read_key[read_tail%ReadFifoDepth] = key;
-          read_tail                          = read_tail + 1;
+          read_tail                         = read_tail + 1;
         end
       end
       default: ;
@@ -410,7 +409,7 @@ module tb_gate #(
         end else begin
           index = store_find(read_key[read_head%ReadFifoDepth]);
           dfi_rddata_valid <= '1;
-          dfi_rddata <= index < 0 ? '0 : store_data[index][read_beat*DataWidth+:DataWidth];
+          dfi_rddata       <= index < 0 ? '0 : store_data[index][read_beat*DataWidth+:DataWidth];
           if (read_beat) read_head = read_head + 1;
           read_beat = !read_beat;
         end
@@ -423,8 +422,8 @@ module tb_gate #(
   // APB master
   // ===========================================================================
 
-  task automatic apb_access(input bit write, input logic [11:0] address,
-                            input logic [31:0] value, output logic [31:0] read_value);
+  task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] value,
+                            output logic [31:0] read_value);
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -474,8 +473,8 @@ module tb_gate #(
     return data;
   endfunction
 
-  bit start_writes;
-  bit start_reads;
+  bit             start_writes;
+  bit             start_reads;
   bit [PORTS-1:0] writes_done;
   bit [PORTS-1:0] reads_done;
 
@@ -487,12 +486,12 @@ module tb_gate #(
 
       expected_b = b_count + 1;
       @(negedge clk);
-      awvalid[p]                      = 1'b1;
-      awid[p*IdWidth+:IdWidth]        = IdWidth'(line);
-      awaddr[p*AddrWidth+:AddrWidth]  = line_address(line);
-      awlen[p*8+:8]                   = 8'(BeatsPerLine - 1);
-      awsize[p*3+:3]                  = 3'(AxiSize);
-      awburst[p*2+:2]                 = 2'b01;
+      awvalid[p]                     = 1'b1;
+      awid[p*IdWidth+:IdWidth]       = IdWidth'(line);
+      awaddr[p*AddrWidth+:AddrWidth] = line_address(line);
+      awlen[p*8+:8]                  = 8'(BeatsPerLine - 1);
+      awsize[p*3+:3]                 = 3'(AxiSize);
+      awburst[p*2+:2]                = 2'b01;
       #1;
       for (int wait_clocks = 0; awready[p] !== 1'b1; wait_clocks++) begin
         if (wait_clocks == WaitLimit) begin
@@ -505,11 +504,11 @@ module tb_gate #(
 
       for (int beat = 0; beat < BeatsPerLine; beat++) begin
         @(negedge clk);
-        awvalid[p]                     = 1'b0;
-        wvalid[p]                      = 1'b1;
-        wdata[p*DataWidth+:DataWidth]  = line_data(line, beat);
-        wstrb[p*StrbWidth+:StrbWidth]  = '1;
-        wlast[p]                       = beat == BeatsPerLine - 1;
+        awvalid[p]                    = 1'b0;
+        wvalid[p]                     = 1'b1;
+        wdata[p*DataWidth+:DataWidth] = line_data(line, beat);
+        wstrb[p*StrbWidth+:StrbWidth] = '1;
+        wlast[p]                      = beat == BeatsPerLine - 1;
         #1;
         for (int wait_clocks = 0; wready[p] !== 1'b1; wait_clocks++) begin
           if (wait_clocks == WaitLimit) begin
@@ -549,8 +548,16 @@ module tb_gate #(
           fail($sformatf("port %0d R beat with no read outstanding", p));
         end else begin
           if (rdata[p*DataWidth+:DataWidth] !== line_data(r_line, r_beat)) begin
-            fail($sformatf("port %0d line %0d beat %0d read %h, expected %h", p, r_line, r_beat,
-                           rdata[p*DataWidth+:DataWidth], line_data(r_line, r_beat)));
+            fail($sformatf(
+                 "port %0d line %0d beat %0d read %h, expected %h",
+                 p,
+                 r_line,
+                 r_beat,
+                 rdata[p*DataWidth+:DataWidth],
+                 line_data(
+                     r_line, r_beat
+                 )
+                 ));
           end
           if (rid[p*IdWidth+:IdWidth] !== IdWidth'(r_line)) begin
             fail($sformatf("port %0d RID %h for line %0d", p, rid[p*IdWidth+:IdWidth], r_line));
@@ -652,8 +659,8 @@ module tb_gate #(
     dfi_rddata       = '0;
 
     // Reset from X
-    rst_n    = 1'b0;
-    in_reset = 1'b1;
+    rst_n            = 1'b0;
+    in_reset         = 1'b1;
     repeat (10) @(negedge clk);
     rst_n    = 1'b1;
     in_reset = 1'b0;

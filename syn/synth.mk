@@ -29,10 +29,11 @@ PNR_FLOW   = $(FLOW_MAKE) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) \
 FLOW_SUBDIR  = asap7/pdc/base
 PNR_NETLIST  = $(BUILD_DIR)/pnr/pdc_top/results/$(FLOW_SUBDIR)/1_2_yosys.v
 
-# The units of the layout build, each under 40,000 cells. pdc_axi_port is
-# laid out as its read and write halves, which hold all but its glue.
-PNR_UNITS ?= pdc_axi_port_rd pdc_axi_port_wr pdc_map_arb pdc_sched pdc_timing \
-             pdc_maint pdc_datapath pdc_dfi pdc_csr
+# The units of the layout build, smallest first, each under 40,000 cells.
+# pdc_axi_port is laid out as its read and write halves, which hold all but
+# its glue.
+PNR_UNITS ?= pdc_map_arb pdc_maint pdc_csr pdc_dfi pdc_datapath pdc_timing \
+             pdc_axi_port_rd pdc_axi_port_wr pdc_sched
 
 SYNTH_REPORTS ?= $(SYNTH_DIR)/reports/$(FLOW_SUBDIR)
 

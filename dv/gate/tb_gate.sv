@@ -303,7 +303,7 @@ module tb_gate #(
     if (index < 0) begin
       if (store_count == StoreSize) begin
         fail("PHY store full");
-        return;
+        finish_test();
       end
       index             = store_count;
       store_count       = store_count + 1;
@@ -333,45 +333,44 @@ module tb_gate #(
     address = dfi_address[phase*DfiAddrWidth+:DfiAddrWidth];
     bank    = dfi_bank[phase*2+:2];
     group   = dfi_bg[phase*2+:2];
-    if (&cs_n) return;
-
-    if (!dfi_init_complete) fail($sformatf("command on phase %0d before init complete", phase));
-    rank = 0;
-    for (int r = RANKS - 1; r >= 0; r--) begin
-      if (!cs_n[r]) rank = r;
-    end
-    bank_index = rank * 16 + group * 4 + bank;
-
-    if (!dfi_act_n[phase]) begin
-      open_row[bank_index] = address;
-      return;
-    end
-
-    key = {rank[1:0], group, bank, open_row[bank_index][15:0], address[9:0]};
-    case (address[16:14])
-      3'b100: begin
-        slot = -1;
-        for (int i = PendingWrites - 1; i >= 0; i--) begin
-          if (!pending_valid[i]) slot = i;
-        end
-        if (slot < 0) begin
-          fail("too many writes pending in the PHY");
-        end else begin
-          pending_valid[slot] = 1'b1;
-          pending_key[slot]   = key;
-          pending_clock[slot] = (2 * cycle + phase + wr_latency + wr_data_delay) / 2;
-        end
+    if (!(&cs_n)) begin
+      if (!dfi_init_complete) fail($sformatf("command on phase %0d before init complete", phase));
+      rank = 0;
+      for (int r = RANKS - 1; r >= 0; r--) begin
+        if (!cs_n[r]) rank = r;
       end
-      3'b101: begin
-        if (read_tail - read_head == ReadFifoDepth) begin
-          fail("too many reads pending in the PHY");
-        end else begin
-          read_key[read_tail%ReadFifoDepth] = key;
-          read_tail                         = read_tail + 1;
-        end
+      bank_index = rank * 16 + group * 4 + bank;
+
+      if (!dfi_act_n[phase]) begin
+        open_row[bank_index] = address;
+      end else begin
+        key = {rank[1:0], group, bank, open_row[bank_index][15:0], address[9:0]};
+        case (address[16:14])
+          3'b100: begin
+            slot = -1;
+            for (int i = PendingWrites - 1; i >= 0; i--) begin
+              if (!pending_valid[i]) slot = i;
+            end
+            if (slot < 0) begin
+              fail("too many writes pending in the PHY");
+            end else begin
+              pending_valid[slot] = 1'b1;
+              pending_key[slot]   = key;
+              pending_clock[slot] = (2 * cycle + phase + wr_latency + wr_data_delay) / 2;
+            end
+          end
+          3'b101: begin
+            if (read_tail - read_head == ReadFifoDepth) begin
+              fail("too many reads pending in the PHY");
+            end else begin
+              read_key[read_tail%ReadFifoDepth] = key;
+              read_tail                         = read_tail + 1;
+            end
+          end
+          default: ;
+        endcase
       end
-      default: ;
-    endcase
+    end
   endtask
 
   always @(negedge clk) begin
@@ -435,7 +434,7 @@ module tb_gate #(
     for (int wait_clocks = 0; pready !== 1'b1; wait_clocks++) begin
       if (wait_clocks == WaitLimit) begin
         fail("APB transfer never ready");
-        break;
+        finish_test();
       end
       @(negedge clk);
     end
@@ -496,7 +495,7 @@ module tb_gate #(
       for (int wait_clocks = 0; awready[p] !== 1'b1; wait_clocks++) begin
         if (wait_clocks == WaitLimit) begin
           fail($sformatf("port %0d AW of line %0d never ready", p, line));
-          break;
+          finish_test();
         end
         @(negedge clk);
         #1;
@@ -513,7 +512,7 @@ module tb_gate #(
         for (int wait_clocks = 0; wready[p] !== 1'b1; wait_clocks++) begin
           if (wait_clocks == WaitLimit) begin
             fail($sformatf("port %0d W of line %0d never ready", p, line));
-            break;
+            finish_test();
           end
           @(negedge clk);
           #1;
@@ -526,7 +525,7 @@ module tb_gate #(
       for (int wait_clocks = 0; b_count < expected_b; wait_clocks++) begin
         if (wait_clocks == WaitLimit) begin
           fail($sformatf("port %0d B of line %0d never came", p, line));
-          break;
+          finish_test();
         end
         @(negedge clk);
       end
@@ -587,7 +586,7 @@ module tb_gate #(
       for (int wait_clocks = 0; arready[p] !== 1'b1; wait_clocks++) begin
         if (wait_clocks == WaitLimit) begin
           fail($sformatf("port %0d AR of line %0d never ready", p, line));
-          break;
+          finish_test();
         end
         @(negedge clk);
         #1;
@@ -598,7 +597,7 @@ module tb_gate #(
       for (int wait_clocks = 0; r_busy; wait_clocks++) begin
         if (wait_clocks == WaitLimit) begin
           fail($sformatf("port %0d R of line %0d incomplete", p, line));
-          r_busy = 1'b0;
+          finish_test();
         end
         @(negedge clk);
       end
@@ -679,13 +678,13 @@ module tb_gate #(
     apb_write(RegInitReset, 32'd40);
     apb_write(RegInitCke, 32'd60);
     apb_write(RegCtrl, CtrlStart);
-    for (int polls = 0; polls <= WaitLimit; polls++) begin
-      apb_read(RegStatus, value);
-      if (value[0] === 1'b1) break;
+    value = '0;
+    for (int polls = 0; value[0] !== 1'b1; polls++) begin
       if (polls == WaitLimit) begin
         fail("STATUS.INIT_DONE never set");
         finish_test();
       end
+      apb_read(RegStatus, value);
     end
     $display("init done at clock %0d", cycle);
 

@@ -69,6 +69,12 @@ module pdc_sched
 
   localparam int unsigned EntryBits = $clog2(QUEUE_DEPTH);
 
+  // Banks that exist in this build
+  function automatic logic bank_used(input int unsigned bank);
+    return ((bank >> (BgWidth + BankWidth)) < RANKS) &&
+        (((bank >> BankWidth) & ((1 << BgWidth) - 1)) < (1 << bg_bits(DEVICE_WIDTH)));
+  endfunction
+
   `PDC_ASSERT_STATIC(QueueDepthLegal, QUEUE_DEPTH >= 2 && QUEUE_DEPTH <= QueueDepthMax)
   `PDC_ASSERT_STATIC(MergeSlotsLegal, MERGE_SLOTS >= 1 && MERGE_SLOTS <= MergeSlotsMax)
 
@@ -77,7 +83,8 @@ module pdc_sched
   // ===========================================================================
 
   issue_t                                             issue;
-  issue_t                                             prev_q;
+  issue_t                                             issue_q;
+  logic        [      BankIds-1:0]                    touched;
   logic                                               write_mode;
   logic                                               wr_phase_q;
   logic        [     RanksMax-1:0]                    rank_stop;
@@ -123,7 +130,6 @@ module pdc_sched
 
   // Merge slots
   slot_state_e [MergeSlotsMax-1:0]                    slot_state;
-  logic        [MergeSlotsMax-1:0][QueueIdxWidth-1:0] slot_owner;
   logic        [MergeSlotsMax-1:0]                    slot_free;
   logic        [MergeSlotsMax-1:0]                    slot_displace;
   logic                                               slots_idle;
@@ -159,6 +165,7 @@ module pdc_sched
     logic       held;
     logic       need_rd;
     logic       need_wr;
+    logic [BankIds-1:0] bank_hot;
   } new_entry_t;
 
   new_entry_t                     new_d;
@@ -184,10 +191,13 @@ module pdc_sched
     new_d         = '0;
     new_d.valid   = qreq_valid_i;
     new_d.req     = qreq_i;
-    new_d.closed  = req_closed;
+    new_d.closed  = req_closed && !touched[bank_index(qreq_i.addr)];
     new_d.held    = req_held;
     new_d.need_rd = req_need_rd;
     new_d.need_wr = req_need_wr;
+    for (int unsigned b = 0; b < BankIds; b++) begin
+      new_d.bank_hot[b] = (bank_index(qreq_i.addr) == BankIdWidth'(b)) && bank_used(b);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -213,28 +223,28 @@ module pdc_sched
     new_row_cand.tag   = new_q.req.tag;
   end
 
-  // Row-hit bit, taking this clock's row command over the bank table
+  // Row-hit bit, taking the registered row command over the bank table
   always_comb begin
     alloc_open = new_open;
     alloc_hit  = new_open && (new_row == new_q.req.addr.row);
-    if (issue.row_valid && (issue.row_op == CMD_ACT) && (issue.row_bank == new_bank)) begin
+    if (issue_q.row_valid && (issue_q.row_op == CMD_ACT) && (issue_q.row_bank == new_bank)) begin
       alloc_open = 1'b1;
-      alloc_hit  = (issue.row_addr == new_q.req.addr.row);
-    end else if (issue.row_valid &&
-                 (((issue.row_op == CMD_PRE) && (issue.row_bank == new_bank)) ||
+      alloc_hit  = (issue_q.row_addr == new_q.req.addr.row);
+    end else if (issue_q.row_valid &&
+                 (((issue_q.row_op == CMD_PRE) && (issue_q.row_bank == new_bank)) ||
                   (closes_rank(
-            issue.row_op
-        ) && (issue.row_rank == new_q.req.addr.rank)))) begin
+            issue_q.row_op
+        ) && (issue_q.row_rank == new_q.req.addr.rank)))) begin
       alloc_open = 1'b0;
       alloc_hit  = 1'b0;
     end
   end
 
-  // Dependency on a queued write, ignoring the write that issues now
+  // Dependency on a queued write, ignoring the write that leaves now
   always_comb begin
     dep_match = wr_key_match;
-    if (issue.cas_valid && issue.cas_write_queue && !issue.cas_merge_read) begin
-      dep_match[issue.cas_index[EntryBits-1:0]] = 1'b0;
+    if (issue_q.cas_valid && issue_q.cas_write_queue && !issue_q.cas_merge_read) begin
+      dep_match[issue_q.cas_index[EntryBits-1:0]] = 1'b0;
     end
     alloc_dep       = |dep_match;
     alloc_dep_index = '0;
@@ -286,7 +296,7 @@ module pdc_sched
       .lookup_valid_i    (1'b0),
       .lookup_i          (wr_lookup_i),
       .lookup_match_o    (),
-      .issue_i           (issue),
+      .issue_i           (issue_q),
       .holder_i          (holder),
       .need_rd_i         (need_rd),
       .need_wr_i         (need_wr),
@@ -298,6 +308,7 @@ module pdc_sched
       .slot_displace_i   (|slot_displace),
       .legal_next_i      (legal_next_i),
       .rank_stop_i       (rank_stop),
+      .touched_i         (touched),
       .valid_o           (rd_valid),
       .bank_o            (rd_bank),
       .rank_o            (rd_rank),
@@ -342,7 +353,7 @@ module pdc_sched
       .lookup_valid_i    (wr_lookup_valid_i),
       .lookup_i          (wr_lookup_i),
       .lookup_match_o    (wr_lookup_match),
-      .issue_i           (issue),
+      .issue_i           (issue_q),
       .holder_i          (holder),
       .need_rd_i         (need_rd),
       .need_wr_i         (need_wr),
@@ -354,6 +365,7 @@ module pdc_sched
       .slot_displace_i   (|slot_displace),
       .legal_next_i      (legal_next_i),
       .rank_stop_i       (rank_stop),
+      .touched_i         (touched),
       .valid_o           (wr_valid),
       .bank_o            (wr_bank),
       .rank_o            (wr_rank),
@@ -382,7 +394,7 @@ module pdc_sched
   ) u_banks (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .issue_i        (issue),
+      .issue_i        (issue_q),
       .rt_req_i       (rt_req),
       .rd_exp_req_i   (rd_exp_req),
       .wr_exp_req_i   (wr_exp_req),
@@ -421,14 +433,13 @@ module pdc_sched
   ) u_merge (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .issue_i            (issue),
+      .issue_i            (issue_q),
       .merge_filled_i     (merge_filled_i),
       .merge_filled_slot_i(merge_filled_slot_i),
       .merge_free_i       (merge_free_i),
       .merge_free_slot_i  (merge_free_slot_i),
       .wr_top_i           (wr_top),
       .state_o            (slot_state),
-      .owner_o            (slot_owner),
       .free_o             (slot_free),
       .displace_o         (slot_displace),
       .all_free_o         (slots_idle)
@@ -448,7 +459,7 @@ module pdc_sched
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
-      .issue_i      (issue),
+      .issue_i      (issue_q),
       .rq_count_i   (rq_count_q),
       .wq_count_i   (wq_count_q),
       .rt_eligible_i(rt_eligible),
@@ -466,6 +477,7 @@ module pdc_sched
 
   pdc_sched_stage2 #(
       .GROUPS     (Groups),
+      .BANK_GROUPS(1 << bg_bits(DEVICE_WIDTH)),
       .MERGE_SLOTS(MERGE_SLOTS)
   ) u_stage2 (
       .clk_i            (clk_i),
@@ -478,7 +490,8 @@ module pdc_sched
       .rd_row_i         (rd_row),
       .wr_row_i         (wr_row),
       .new_row_i        (new_row_cand),
-      .prev_i           (prev_q),
+      .new_bank_hot_i   (new_q.bank_hot),
+      .prev_i           (issue_q),
       .last_bg_valid_i  (last_bg_valid_q),
       .last_bg_i        (last_bg_q),
       .legal_now_i      (legal_now_i),
@@ -486,23 +499,23 @@ module pdc_sched
       .rd_fifo_ready_i  (rd_fifo_ready_i),
       .maint_cmd_valid_i(maint_cmd_valid_i),
       .maint_cmd_i      (maint_cmd_i),
-      .slot_state_i     (slot_state),
-      .slot_owner_i     (slot_owner),
       .slot_free_i      (slot_free),
       .slot_displace_i  (slot_displace),
       .row_cmd_o        (row_cmd_o),
       .cas_cmd_o        (cas_cmd_o),
       .maint_cmd_ready_o(maint_cmd_ready_o),
-      .issue_o          (issue)
+      .issue_o          (issue),
+      .touched_o        (touched)
   );
 
+  // Every table follows the registered choice, one clock after stage 2
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prev_q          <= '0;
+      issue_q         <= '0;
       last_bg_valid_q <= 1'b0;
       last_bg_q       <= '0;
     end else begin
-      prev_q <= issue;
+      issue_q <= issue;
       if (issue.cas_valid) begin
         last_bg_valid_q <= 1'b1;
         last_bg_q       <= cas_cmd_o.bg;
@@ -517,8 +530,8 @@ module pdc_sched
   logic read_issued;
   logic write_issued;
 
-  assign read_issued  = issue.cas_valid && !issue.cas_write_queue;
-  assign write_issued = issue.cas_valid && issue.cas_write_queue && !issue.cas_merge_read;
+  assign read_issued  = issue_q.cas_valid && !issue_q.cas_write_queue;
+  assign write_issued = issue_q.cas_valid && issue_q.cas_write_queue && !issue_q.cas_merge_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -548,6 +561,8 @@ module pdc_sched
 
   logic [RanksMax-1:0] rank_idle_d;
   logic                queues_empty_d;
+  logic                entries_valid;
+  logic                entries_valid_q;
 
   always_comb begin
     rank_idle_d = '1;
@@ -556,22 +571,25 @@ module pdc_sched
       if (wr_valid[e]) rank_idle_d[wr_rank[e]] = 1'b0;
     end
     if (new_q.valid) rank_idle_d[new_q.req.addr.rank] = 1'b0;
+  end
 
+  // Stage-1 registers hold only entries that were valid in the previous clock
+  assign entries_valid = |rd_valid || |wr_valid;
+
+  always_comb begin
     queues_empty_d = !(|rd_valid) && !(|wr_valid) && !new_q.valid && slots_idle;
-    for (int unsigned g = 0; g < Groups; g++) begin
-      if (rd_cas[g].valid || wr_cas[g].valid || rd_row[g].valid || wr_row[g].valid) begin
-        queues_empty_d = 1'b0;
-      end
-    end
+    if (entries_valid_q) queues_empty_d = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rank_idle_o    <= '1;
-      queues_empty_o <= 1'b1;
+      entries_valid_q <= 1'b0;
+      rank_idle_o     <= '1;
+      queues_empty_o  <= 1'b1;
     end else begin
-      rank_idle_o    <= rank_idle_d;
-      queues_empty_o <= queues_empty_d;
+      entries_valid_q <= entries_valid;
+      rank_idle_o     <= rank_idle_d;
+      queues_empty_o  <= queues_empty_d;
     end
   end
 

@@ -26,7 +26,6 @@ module pdc_sched_merge
 
     // Slot view
     output slot_state_e [MergeSlotsMax-1:0]                    state_o,
-    output logic        [MergeSlotsMax-1:0][QueueIdxWidth-1:0] owner_o,
     output logic        [MergeSlotsMax-1:0]                    free_o,
     output logic        [MergeSlotsMax-1:0]                    displace_o,
     output logic                                               all_free_o
@@ -70,8 +69,18 @@ module pdc_sched_merge
         end
       end
 
-      assign free_o[s]     = (state_q[s] == SLOT_FREE);
-      assign displace_o[s] = (state_q[s] == SLOT_FILLED) && !wr_top_i[owner_q[s][EntryBits-1:0]];
+      // The view includes the command registered in this clock
+      always_comb begin
+        state_o[s] = state_q[s];
+        if (read_here) begin
+          state_o[s] = SLOT_READING;
+        end else if (write_here) begin
+          state_o[s] = SLOT_WRITING;
+        end
+      end
+
+      assign free_o[s]     = (state_o[s] == SLOT_FREE);
+      assign displace_o[s] = (state_o[s] == SLOT_FILLED) && !wr_top_i[owner_q[s][EntryBits-1:0]];
 
       `PDC_ASSERT(ReadIntoFreeOrFilled,
                   read_here |-> ((state_q[s] == SLOT_FREE) || (state_q[s] == SLOT_FILLED)))
@@ -81,13 +90,11 @@ module pdc_sched_merge
     end else begin : g_unused
       assign state_q[s]    = SLOT_FREE;
       assign owner_q[s]    = '0;
+      assign state_o[s]    = SLOT_FREE;
       assign free_o[s]     = 1'b0;
       assign displace_o[s] = 1'b0;
     end
   end
-
-  assign state_o = state_q;
-  assign owner_o = owner_q;
 
   always_comb begin
     all_free_o = 1'b1;

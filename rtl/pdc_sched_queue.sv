@@ -67,6 +67,7 @@ module pdc_sched_queue
     input legal_t                legal_next_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   [RanksMax-1:0] rank_stop_i,
+    input logic   [ BankIds-1:0] touched_i,
 
     // Entry view
     output logic [QUEUE_DEPTH-1:0]                  valid_o,
@@ -174,8 +175,14 @@ module pdc_sched_queue
 
   vec_t                                            alloc_onehot;
 
-  // Lowest free entry
-  assign alloc_onehot = ~valid_q & (valid_q + 1'b1);
+  // Lowest free entry, as an AND tree per entry rather than a carry chain
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      vec_t below;
+      for (int unsigned j = 0; j < QUEUE_DEPTH; j++) below[j] = (j < i);
+      alloc_onehot[i] = !valid_q[i] && (&(valid_q | ~below));
+    end
+  end
 
   assign full_o       = &valid_q;
 
@@ -208,7 +215,7 @@ module pdc_sched_queue
 
   always_comb begin
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      logic rank_ok;
+      logic unblocked;
       logic slot_filled;
       logic slot_ok;
       logic mode_row_ok;
@@ -221,7 +228,7 @@ module pdc_sched_queue
       bank_id[e]         = bank_index(req_q[e].addr);
       next_bank_id[e]    = (alloc_i && alloc_onehot[e]) ? bank_index(alloc_req_i.addr) : bank_id[e];
       expired[e]         = (age_q[e] == '0);
-      rank_ok            = !rank_stop_i[req_q[e].addr.rank];
+      unblocked            = !rank_stop_i[req_q[e].addr.rank] && !touched_i[bank_id[e]];
 
       // Legality in the next clock
       rd_legal           = legal_next_i.rd[bank_id[e]][rd_phase];
@@ -239,11 +246,11 @@ module pdc_sched_queue
 
       // CAS readiness
       if (WRITE) begin
-        cas_ready[e] = valid_q[e] && hit_q[e] && !reserved_q[e] && rank_ok &&
+        cas_ready[e] = valid_q[e] && hit_q[e] && !reserved_q[e] && unblocked &&
             ((write_mode_i && write_ok[e] && wr_legal) ||
              (merge_read_need[e] && slot_ok && rd_legal));
       end else begin
-        cas_ready[e] = valid_q[e] && hit_q[e] && !dep_q[e] && !reserved_q[e] && rank_ok &&
+        cas_ready[e] = valid_q[e] && hit_q[e] && !dep_q[e] && !reserved_q[e] && unblocked &&
             !write_mode_i && rd_legal;
       end
 
@@ -255,7 +262,7 @@ module pdc_sched_queue
         mode_row_ok = !write_mode_i || privileged_q[e] || !need_wr_q[e];
       end
       pre_ok = privileged_q[e] || !(hit_merge_q[e] || (write_mode_i ? hit_wr_q[e] : hit_rd_q[e]));
-      row_ready[e] = valid_q[e] && !hit_q[e] && !reserved_q[e] && rank_ok && mode_row_ok &&
+      row_ready[e] = valid_q[e] && !hit_q[e] && !reserved_q[e] && unblocked && mode_row_ok &&
           (open_q[e] ? (pre_ok && pre_legal) : act_legal);
     end
   end
@@ -380,17 +387,20 @@ module pdc_sched_queue
     end
   end
 
+  // One-hot AND-OR of the winner's fields, which also carries its valid bit
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
       vec_t cas_win;
       vec_t row_win;
 
-      cas_win             = pick_first(cas_ready & in_group[g], beats);
-      row_win             = pick_first(row_ready & in_group[g], beats);
-      cas_cand_d[g]       = cas_field[encode(cas_win)];
-      row_cand_d[g]       = row_field[encode(row_win)];
-      cas_cand_d[g].valid = |cas_win;
-      row_cand_d[g].valid = |row_win;
+      cas_win       = pick_first(cas_ready & in_group[g], beats);
+      row_win       = pick_first(row_ready & in_group[g], beats);
+      cas_cand_d[g] = '0;
+      row_cand_d[g] = '0;
+      for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+        cas_cand_d[g] |= cas_field[e] & cand_t'({$bits(cand_t) {cas_win[e]}});
+        row_cand_d[g] |= row_field[e] & cand_t'({$bits(cand_t) {row_win[e]}});
+      end
     end
   end
 
@@ -408,10 +418,15 @@ module pdc_sched_queue
   // Address compares
   // ===========================================================================
 
+  // An entry whose CAS is in the issue register has already left
+  vec_t leaving;
+
   always_comb begin
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+      leaving[e] = issue_i.cas_valid && (issue_i.cas_write_queue == WRITE) &&
+          !issue_i.cas_merge_read && (issue_i.cas_index == QueueIdxWidth'(e));
       key_match_o[e] = valid_q[e] && (req_q[e].addr == key_i);
-      lookup_match_o[e] = lookup_valid_i && valid_q[e] &&
+      lookup_match_o[e] = lookup_valid_i && valid_q[e] && !leaving[e] &&
           same_line(req_q[e].addr, lookup_i, BurstBits);
     end
   end

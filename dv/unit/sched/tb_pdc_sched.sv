@@ -214,6 +214,7 @@ module tb_pdc_sched;
   log_t   row_log                 [$];
   log_t   cas_log                 [$];
   longint max_latency = 0;
+  longint be_max_latency = 0;
   bit     mode_hist               [longint];
   bit     progress_checked = 1'b0;
 
@@ -574,7 +575,7 @@ module tb_pdc_sched;
       rd_model = 0;
       wr_model = 0;
       foreach (ents[id]) begin
-        if (!ents[id].issued && ents[id].t_enq < cyc) begin
+        if (ents[id].t_enq < cyc && (!ents[id].issued || cyc < ents[id].t_issue + 2)) begin
           if (ents[id].write) wr_model++;
           else rd_model++;
         end
@@ -600,7 +601,8 @@ module tb_pdc_sched;
     end
     if (row_cmd.valid) begin
       bit expect_phase;
-      expect_phase = cas_cmd.valid ? !cas_cmd.phase : !rd_phase();
+      expect_phase = cas_cmd.valid ? !cas_cmd.phase :
+          (status.write_mode && wr_phase() != rd_phase()) ? rd_phase() : !rd_phase();
       if (row_cmd.phase != expect_phase) fail("row command phase");
     end
 
@@ -727,6 +729,7 @@ module tb_pdc_sched;
           ents[id].issued  = 1'b1;
           ents[id].t_issue = cyc;
           if (cyc - e.t_enq > max_latency) max_latency = cyc - e.t_enq;
+          if (!e.rt && cyc - e.t_enq > be_max_latency) be_max_latency = cyc - e.t_enq;
         end
       end
       if (cas_cmd.op == CMD_RD) begin
@@ -951,6 +954,7 @@ module tb_pdc_sched;
     end
     displacements = 0;
     max_latency   = 0;
+    be_max_latency = 0;
     clocks(3);
     @(negedge clk);
     rst_n = 1'b1;
@@ -995,7 +999,9 @@ module tb_pdc_sched;
     int ids  [$];
     bit named[int];
     foreach (ents[id]) if (!ents[id].issued && ents[id].dep >= 0) named[ents[id].dep] = 1'b1;
-    foreach (ents[id]) if (ents[id].issued && !named.exists(id)) ids.push_back(id);
+    foreach (ents[id]) begin
+      if (ents[id].issued && cyc >= ents[id].t_issue + 2 && !named.exists(id)) ids.push_back(id);
+    end
     foreach (ids[i]) begin
       ents.delete(ids[i]);
       free_ids.push_back(ids[i]);

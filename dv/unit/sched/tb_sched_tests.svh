@@ -538,6 +538,55 @@ task automatic test_random(bit dm_off, int count, string name);
 endtask
 
 // =============================================================================
+// Age limits under a heavy best-effort load
+// =============================================================================
+
+// Both queues stay full with reads and writes spread over four rows of every
+// bank. The worst wait from queue write to CAS is returned.
+task automatic heavy_load(int rd_limit, int wr_limit, int count, output longint worst);
+  int pushed;
+  string name;
+  name = $sformatf("Heavy load, age limits %0d/%0d", rd_limit, wr_limit);
+  begin_test(name);
+  reset_all();
+  cfg_req.rd_age_limit = 12'(rd_limit);
+  cfg_req.wr_age_limit = 12'(wr_limit);
+  age_bound_on         = 1'b0;
+  pushed               = 0;
+  while (pushed < count) begin
+    while (pending.size() < 4 && free_ids.size() > 16 && pushed < count) begin
+      bit         write;
+      dram_addr_t a;
+      write = $urandom_range(99) < 40;
+      a     = random_addr(4, BankGroups, 4);
+      if (!(write && write_outstanding(a))) begin
+        void'(push_request(write, 1'b0, 1'b0, a));
+        pushed++;
+      end
+    end
+    retire_issued();
+    clocks(1);
+  end
+  drain(20000, name);
+  worst = be_max_latency;
+  $display("  worst best-effort wait: %0d clocks", worst);
+  end_test(name);
+endtask
+
+task automatic test_age_limits();
+  longint worst_reset;
+  longint worst_short;
+  longint worst_one;
+  longint worst_none;
+  heavy_load(256, 512, 6000, worst_reset);
+  heavy_load(0, 0, 6000, worst_short);
+  heavy_load(1, 1, 6000, worst_one);
+  heavy_load(4095, 4095, 6000, worst_none);
+  $display("  age limits 256/512: %0d, 0/0: %0d, 1/1: %0d, 4095/4095: %0d clocks", worst_reset,
+           worst_short, worst_one, worst_none);
+endtask
+
+// =============================================================================
 // Run
 // =============================================================================
 
@@ -557,6 +606,7 @@ initial begin
   test_bank_group_stream();
   test_random(1'b0, 4000, "Random traffic, DM on");
   test_random(1'b1, 4000, "Random traffic, DM off");
+  test_age_limits();
   $display("sched: %0d passed, %0d failed", passed, failed);
   if (failed != 0) $fatal(1, "sched: failures");
   $finish;

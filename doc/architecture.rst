@@ -93,14 +93,16 @@ reads of the real-time port (``cfg.rt_en`` and ``cfg.rt_port``). ``partial``
 is the burst's bit of the line's partial mask.
 
 ``rq_count_o`` and ``wq_count_o`` are registered and include every burst
-written up to the previous clock. A line is admitted only when its queue has
-room for all of its bursts, and a best-effort read only while more than
+written up to the previous clock. A burst leaves the count in the second clock
+after the clock of its CAS. A line is admitted only when its queue has room for
+all of its bursts, and a best-effort read only while more than
 ``cfg.rt_reserve`` read entries would stay free.
 
 Before a write line is admitted, ``map_arb`` drives its burst-0 address on
 ``wr_lookup_o`` with ``wr_lookup_valid_o``. ``pdc_sched`` compares it in the
 same clock with every valid write entry on rank, bank group, bank, row and the
-column bits above the burst index, and returns ``wr_lookup_hit_o``. A hit
+column bits above the burst index, and returns ``wr_lookup_hit_o``. A write
+whose WRITE was chosen in the previous clock no longer matches. A hit
 holds the line and marks every matching entry urgent for as long as the lookup
 is presented. ``map_arb`` also compares the line against the write line it is
 splitting, which the scheduler cannot yet see.
@@ -109,15 +111,20 @@ splitting, which the scheduler cannot yet see.
 ---------------------------
 
 Stage 2 of the pick drives ``row_cmd_o`` and ``cas_cmd_o`` combinationally for
-one clock. ``pdc_dfi`` registers them, so a command chosen in clock k is on
-the DFI in clock k + 1 on its ``phase``. ``pdc_timing`` updates its counters
-at the end of clock k.
+one clock, and they feed only the DFI command register in ``pdc_dfi``. A
+command chosen in clock k is therefore on the DFI in clock k + 1 on its
+``phase``. ``pdc_timing`` loads its counters from the DFI command register, and
+its answers for clock k + 1 already count the command held there.
 
 A read CAS takes phase ``trddata_en mod 2`` and a write CAS takes phase
 ``(tphy_wrlat + tphy_wrdata) mod 2``, so the read enable or the write data
-starts on phase 0. The row command takes the other phase from the CAS issued
-in the same clock, or the phase opposite the read CAS when no CAS issues. Read
-DBI adds two memory clocks and keeps the parity.
+starts on phase 0. Read DBI adds two memory clocks and keeps the parity. The
+row command takes the phase opposite the CAS of the current mode, that is
+opposite the read CAS in read mode and opposite the write CAS in write mode.
+When the two CAS phases differ, a merge READ in write mode would share that
+phase, so in write mode no row command is chosen in a clock that has a merge
+READ candidate. A CAS and a row command of one clock therefore never share a
+phase.
 
 A CAS tag is the owner of the burst. A merge READ carries ``merge`` set and
 its merge slot. A WRITE carries ``merge`` set and its merge slot when it
@@ -157,16 +164,24 @@ the scheduler's and the maintenance unit's concern.
 ``rank_block_o`` stops the scheduler's own ACT, PRE, READ and WRITE to a rank
 from the clock it is seen, including stage-2 candidates already registered.
 A maintenance command is held on ``maint_cmd_valid_o`` and ``maint_cmd_o``
-until ``maint_cmd_ready_i``. The scheduler places it in the row slot of the
-first clock in which it is legal on the row phase, ahead of its own row
-command, and raises ready in that clock. For MRS, ``{bg[0], bank}`` holds the
-register number and ``addr`` the opcode. The maintenance unit precharges a
-rank with PREA before REF, MRS, ZQ or SRE.
+until ``maint_cmd_ready_i``. The scheduler places it in the row slot on the
+phase opposite the read CAS, in the first clock in which it is legal there,
+and raises ready in that clock. Ready depends only on the command, its
+legality and the read phase, never on the CAS chosen in the same clock. For
+MRS, ``{bg[0], bank}`` holds the register number and ``addr`` the opcode. The
+maintenance unit precharges a rank with PREA before REF, MRS, ZQ or SRE.
 
 A pending maintenance command also stops the scheduler's own commands to its
-rank. ``rank_idle_o`` is set for a rank with no valid entry in either queue.
-``queues_empty_o`` is set when both queues and the stage-1 registers are
-empty and every merge slot is free. Both are registered.
+rank and every row command of the scheduler. When the two CAS phases differ,
+it also holds every WRITE, which would share its phase.
+
+``rank_idle_o`` is set for a rank with no valid entry in either queue.
+``queues_empty_o`` is low from the second
+clock after the clock in which a burst is written into a queue through the
+third clock after the clock of its CAS (its final CAS, not a merge READ). A merge slot holds it low from
+the third clock after the merge READ that took the free slot through the
+clock after its ``merge_free`` pulse. Both flags are registered and are set
+after reset.
 
 3.6 sched, dfi and datapath for reads
 -------------------------------------
@@ -284,8 +299,15 @@ in the clock after its queue write, before it can reach stage 2 as a CAS.
 Each queue holds ``QUEUE_DEPTH`` bursts in flops, with coordinates, tag, class,
 age and a row-hit bit. An age matrix gives the oldest entry of any subset. The
 bank table holds the open row of every bank. An ACT or PRE updates the row-hit
-bits of every entry of its bank in the same clock, and an entry written in
-that clock takes its row-hit bit from the command.
+bits of every entry of its bank, and an entry written in the same clock takes
+its row-hit bit from the command.
+
+The stage-2 choice is registered, and every table follows that register one
+clock later: the queue valid bits and row-hit bits, the bank table, the
+reservations, the merge slots, the direction counters and the queue counts.
+A command chosen in clock k therefore reaches the tables at the end of clock
+k + 1, and nothing deeper than the DFI command register and this register
+follows the choice in clock k.
 
 5.2 Two-stage pick
 ------------------
@@ -294,9 +316,16 @@ Stage 1 finds, per rank and bank group, the best entry ready for a CAS and the
 best entry needing a row command, using ``legal_next``, and registers them.
 Stage 2 chooses at most one CAS and one row command from the registered
 candidates with ``legal_now``. A burst written in the previous clock is also
-offered to stage 2 as an ACT-only candidate when its bank is closed. A
-candidate is dropped if its entry issued, or its bank was sent any command, in
-the previous clock. The CAS and the row command of one clock go to different
+offered to stage 2 as an ACT-only candidate when its bank is closed.
+
+Stage 1 works from tables that do not yet hold the commands of the last two
+clocks. It leaves out every bank that was sent a command two clocks before,
+and stage 2 drops every candidate whose bank was sent a command in the
+previous clock. A rank-wide command counts for every bank of its rank. The
+ACT-only candidate is offered only when its bank was sent no command in the
+two clocks before it. The row choice leaves out no bank for the CAS choice of
+the same clock. Instead, a row winner whose bank has a CAS candidate is
+dropped for the clock, so the CAS and the row command go to different
 banks.
 
 Candidates rank by class: the real-time read and the write it depends on,
@@ -306,8 +335,9 @@ groups runs at tCCD_S.
 
 Equal candidates in stage 2 take turns, so no bank is starved among them.
 The reservation and bank summary flags lag the bank table by one to two
-clocks. A new entry joins its queue in clock 2, after its ACT-only offer, so
-its first CAS can come in clock 4.
+clocks, and the bank table lags the choice by one. A new entry joins its queue
+in clock 2, after its ACT-only offer, so a row hit can have its first CAS in
+clock 4.
 
 A bank is reserved by the oldest real-time read that needs it, or otherwise by
 the oldest age-expired entry of the bank. The reservation lasts until the
@@ -321,7 +351,10 @@ need the bank.
 
 CAS commands come only from the queue of the current mode. Write mode starts
 at the high watermark, when an urgent or age-expired write exists, or when no
-read is waiting. It ends when the write queue is at or below the low
+read is waiting. The mode is registered from ``wq_count_o`` and the queue
+flags, so with reads waiting it is set in the clock after ``wq_count_o`` first
+reaches ``cfg.wq_high``, unless a real-time read is eligible or an expired
+read holds its turn. It ends when the write queue is at or below the low
 watermark and a read is waiting. An urgent or age-expired write holds write
 mode until its WRITE has issued. A real-time read eligible for its CAS ends
 write mode at once. An age-expired read ends write mode after at most
@@ -340,7 +373,8 @@ With DM off, a partial write first issues a merge READ into a free merge
 slot, in either mode, then its WRITE once the old data is in the slot. A write
 that holds a bank reservation, or that the reservation holder depends on, may
 take a filled slot from a lower-class write, which repeats its merge READ
-later.
+later. The owner's class is the one it had in the previous clock, so an owner
+that has just joined the top class can still lose its slot once.
 
 6. Timing tracker
 =================

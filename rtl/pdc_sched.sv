@@ -5,11 +5,11 @@
 module pdc_sched
   import pdc_pkg::*;
 #(
-    parameter int unsigned DQ_WIDTH     = 64,
-    parameter int unsigned DEVICE_WIDTH = 16,
-    parameter int unsigned RANKS        = 1,
-    parameter int unsigned QUEUE_DEPTH  = 32,
-    parameter int unsigned MERGE_SLOTS  = 4,
+    parameter int unsigned DQ_WIDTH          = 64,
+    parameter int unsigned DEVICE_WIDTH      = 16,
+    parameter int unsigned RANKS             = 1,
+    parameter int unsigned QUEUE_DEPTH       = 32,
+    parameter int unsigned MERGE_SLOTS       = 4,
     // With an expired read waiting, write mode ends after WRITE_BURST_LIMIT
     // WRITEs, or after TURN_CLOCKS clocks when the writes cannot issue. The
     // read turn that follows is bounded the same way.
@@ -82,57 +82,58 @@ module pdc_sched
   // Nets
   // ===========================================================================
 
-  issue_t                                             issue;
-  issue_t                                             issue_q;
-  logic        [      BankIds-1:0]                    touched;
-  logic                                               write_mode;
-  logic                                               wr_phase_q;
-  logic        [     RanksMax-1:0]                    rank_stop;
+  issue_t                                           issue;
+  issue_t                                           issue_q;
+  logic        [      BankIds-1:0]                  touched;
+  logic                                             write_mode;
+  logic                                             wr_phase_q;
+  logic        [     RanksMax-1:0]                  rank_stop;
 
   // Queues
-  logic        [  QUEUE_DEPTH-1:0]                    rd_valid;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_valid;
-  logic        [  QUEUE_DEPTH-1:0][  BankIdWidth-1:0] rd_bank;
-  logic        [  QUEUE_DEPTH-1:0][  BankIdWidth-1:0] wr_bank;
-  logic        [  QUEUE_DEPTH-1:0][    RankWidth-1:0] rd_rank;
-  logic        [  QUEUE_DEPTH-1:0][    RankWidth-1:0] wr_rank;
-  logic        [  QUEUE_DEPTH-1:0]                    rd_hit_ready;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_hit_ready;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_hit_merge;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_merge_need;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_top;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_key_match;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_lookup_match;
+  logic        [  QUEUE_DEPTH-1:0]                  rd_valid;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_valid;
+  logic        [  QUEUE_DEPTH-1:0][BankIdWidth-1:0] rd_bank;
+  logic        [  QUEUE_DEPTH-1:0][BankIdWidth-1:0] wr_bank;
+  logic        [  QUEUE_DEPTH-1:0][  RankWidth-1:0] rd_rank;
+  logic        [  QUEUE_DEPTH-1:0][  RankWidth-1:0] wr_rank;
+  logic        [  QUEUE_DEPTH-1:0]                  rd_hit_ready;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_hit_ready;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_hit_merge;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_merge_need;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_top;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_key_match;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_lookup_match;
   // Read by assertions only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                               rd_full;
-  logic                                               wr_full;
-  logic        [      BankIds-1:0]                    bank_open;
+  logic                                             rd_full;
+  logic                                             wr_full;
+  logic        [      BankIds-1:0]                  bank_open;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                               rt_eligible;
-  logic                                               rd_expired;
-  logic                                               wr_hold;
-  hold_req_t                                          rt_req;
-  hold_req_t                                          rd_exp_req;
-  hold_req_t                                          wr_exp_req;
-  cand_t       [       Groups-1:0]                    rd_cas;
-  cand_t       [       Groups-1:0]                    wr_cas;
-  cand_t       [       Groups-1:0]                    rd_row;
-  cand_t       [       Groups-1:0]                    wr_row;
+  logic                                             rt_eligible;
+  logic                                             rd_expired;
+  logic                                             wr_hold;
+  logic                                             wr_expired;
+  hold_req_t                                        rt_req;
+  hold_req_t                                        rd_exp_req;
+  hold_req_t                                        wr_exp_req;
+  cand_t       [       Groups-1:0]                  rd_cas;
+  cand_t       [       Groups-1:0]                  wr_cas;
+  cand_t       [       Groups-1:0]                  rd_row;
+  cand_t       [       Groups-1:0]                  wr_row;
 
   // Bank table
-  holder_t     [      BankIds-1:0]                    holder;
-  logic        [      BankIds-1:0]                    need_rd;
-  logic        [      BankIds-1:0]                    need_wr;
-  logic        [      BankIds-1:0]                    hit_rd;
-  logic        [      BankIds-1:0]                    hit_wr;
-  logic        [      BankIds-1:0]                    hit_merge;
+  holder_t     [      BankIds-1:0]                  holder;
+  logic        [      BankIds-1:0]                  need_rd;
+  logic        [      BankIds-1:0]                  need_wr;
+  logic        [      BankIds-1:0]                  hit_rd;
+  logic        [      BankIds-1:0]                  hit_wr;
+  logic        [      BankIds-1:0]                  hit_merge;
 
   // Merge slots
-  slot_state_e [MergeSlotsMax-1:0]                    slot_state;
-  logic        [MergeSlotsMax-1:0]                    slot_free;
-  logic        [MergeSlotsMax-1:0]                    slot_displace;
-  logic                                               slots_idle;
+  slot_state_e [MergeSlotsMax-1:0]                  slot_state;
+  logic        [MergeSlotsMax-1:0]                  slot_free;
+  logic        [MergeSlotsMax-1:0]                  slot_displace;
+  logic                                             slots_idle;
 
   // ===========================================================================
   // Phases and rank stops
@@ -159,12 +160,12 @@ module pdc_sched
   // it to stage 2 as an ACT-only candidate and writes it into its queue with
   // its dependency and row-hit bit settled.
   typedef struct packed {
-    logic       valid;
-    queue_req_t req;
-    logic       closed;
-    logic       held;
-    logic       need_rd;
-    logic       need_wr;
+    logic               valid;
+    queue_req_t         req;
+    logic               closed;
+    logic               held;
+    logic               need_rd;
+    logic               need_wr;
     logic [BankIds-1:0] bank_hot;
   } new_entry_t;
 
@@ -249,7 +250,7 @@ module pdc_sched
     alloc_dep       = |dep_match;
     alloc_dep_index = '0;
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      if (dep_match[e]) alloc_dep_index |= QueueIdxWidth'(e);
+      alloc_dep_index |= QueueIdxWidth'(e) & {QueueIdxWidth{dep_match[e]}};
     end
   end
 
@@ -374,7 +375,7 @@ module pdc_sched
       .merge_need_o      (wr_merge_need),
       .top_o             (wr_top),
       .rt_eligible_o     (),
-      .expired_eligible_o(),
+      .expired_eligible_o(wr_expired),
       .hold_o            (wr_hold),
       .rt_req_o          (),
       .exp_req_o         (wr_exp_req),
@@ -465,6 +466,7 @@ module pdc_sched
       .rt_eligible_i(rt_eligible),
       .rd_expired_i (rd_expired),
       .wr_hold_i    (wr_hold),
+      .wr_expired_i (wr_expired),
       .write_mode_o (write_mode)
   );
 
@@ -565,12 +567,16 @@ module pdc_sched
   logic                entries_valid_q;
 
   always_comb begin
-    rank_idle_d = '1;
-    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      if (rd_valid[e]) rank_idle_d[rd_rank[e]] = 1'b0;
-      if (wr_valid[e]) rank_idle_d[wr_rank[e]] = 1'b0;
+    for (int unsigned r = 0; r < RanksMax; r++) begin
+      logic [QUEUE_DEPTH-1:0] rd_here;
+      logic [QUEUE_DEPTH-1:0] wr_here;
+      for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+        rd_here[e] = rd_valid[e] && (rd_rank[e] == RankWidth'(r));
+        wr_here[e] = wr_valid[e] && (wr_rank[e] == RankWidth'(r));
+      end
+      rank_idle_d[r] = !(|rd_here) && !(|wr_here) &&
+          !(new_q.valid && (new_q.req.addr.rank == RankWidth'(r)));
     end
-    if (new_q.valid) rank_idle_d[new_q.req.addr.rank] = 1'b0;
   end
 
   // Stage-1 registers hold only entries that were valid in the previous clock
@@ -617,5 +623,11 @@ module pdc_sched
              new_q.valid && row_cmd_o.valid && (row_cmd_o.op == CMD_ACT) && (bank_index(
              new_q.req.addr) == {row_cmd_o.rank, row_cmd_o.bg, row_cmd_o.bank}))
   `PDC_COVER(WriteModeEntered, write_mode)
+  `PDC_COVER(MergeSlotTaken, issue.cas_valid && issue.cas_displace)
+  `PDC_COVER(RefreshInWriteDrain, |rank_block_i && write_mode && (wq_count_q != '0))
+  `PDC_COVER(
+      BankGroupAlternation, cas_cmd_o.valid && !$past(cas_cmd_o.valid) && $past(cas_cmd_o.valid, 2)
+      && (cas_cmd_o.rank == $past(cas_cmd_o.rank, 2)) && (cas_cmd_o.bg != $past(cas_cmd_o.bg, 2)
+      ) && ((5'd4 + 5'(cas_cmd_o.phase) - 5'($past(cas_cmd_o.phase, 2))) == 5'(cfg_i.ccd_s)))
 
 endmodule

@@ -214,15 +214,25 @@ module pdc_sched_banks
 
   assign holder_o = holder_q;
 
+`ifdef PDC_ASSERT_ON
+  logic [BankIds-1:0] rt_reserved;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BankIds; b++) rt_reserved[b] = holder_q[b].valid && holder_q[b].rt;
+  end
+
+  `PDC_COVER(RtBankReserved, |rt_reserved)
+`endif
+
   // ===========================================================================
   // Bank summaries
   // ===========================================================================
 
-  logic [BankIds-1:0] need_rd_d;
-  logic [BankIds-1:0] need_wr_d;
-  logic [BankIds-1:0] hit_rd_d;
-  logic [BankIds-1:0] hit_wr_d;
-  logic [BankIds-1:0] hit_merge_d;
+  logic [BankIds-1:0]                  need_rd_d;
+  logic [BankIds-1:0]                  need_wr_d;
+  logic [BankIds-1:0]                  hit_rd_d;
+  logic [BankIds-1:0]                  hit_wr_d;
+  logic [BankIds-1:0]                  hit_merge_d;
 
   // Each entry's bank is decoded first, and every bank then ORs its own
   // column, so the summaries are a balanced tree rather than a chain.

@@ -22,6 +22,10 @@ module pdc_sched_dir
     input logic                       rt_eligible_i,
     input logic                       rd_expired_i,
     input logic                       wr_hold_i,
+    // Read by the cover properties only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                       wr_expired_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic write_mode_o
 );
@@ -112,5 +116,24 @@ module pdc_sched_dir
   assign write_mode_o = write_mode_q;
 
   `PDC_ASSERT(TurnBounded, turn_cas_q <= CountWidth'(WRITE_BURST_LIMIT))
+
+  // Reasons for entering write mode
+`ifdef PDC_ASSERT_ON
+  logic wr_expired_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_expired_q <= 1'b0;
+    end else begin
+      wr_expired_q <= wr_expired_i;
+    end
+  end
+`endif
+
+  `PDC_COVER(
+      WriteModeByWatermark,
+      !write_mode_q && write_mode_d && !wr_hold_q && read_waiting && (wq_count_i >= cfg_i.wq_high))
+  `PDC_COVER(WriteModeByUrgency, !write_mode_q && write_mode_d && wr_hold_q && !wr_expired_q)
+  `PDC_COVER(WriteModeByExpiry, !write_mode_q && write_mode_d && wr_expired_q)
 
 endmodule

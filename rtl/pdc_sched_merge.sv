@@ -25,19 +25,20 @@ module pdc_sched_merge
     input logic [QUEUE_DEPTH-1:0] wr_top_i,
 
     // Slot view
-    output slot_state_e [MergeSlotsMax-1:0]                    state_o,
-    output logic        [MergeSlotsMax-1:0]                    free_o,
-    output logic        [MergeSlotsMax-1:0]                    displace_o,
-    output logic                                               all_free_o
+    output slot_state_e [MergeSlotsMax-1:0] state_o,
+    output logic        [MergeSlotsMax-1:0] free_o,
+    output logic        [MergeSlotsMax-1:0] displace_o,
+    output logic                            all_free_o
 );
 
   `include "pdc_assert.svh"
 
-  slot_state_e [MergeSlotsMax-1:0]                    state_q;
+slot_state_e [MergeSlotsMax-1:0] state_q;
   // Queue indices are QueueIdxWidth wide for every depth
   localparam int unsigned EntryBits = $clog2(QUEUE_DEPTH);
 
-  logic        [MergeSlotsMax-1:0][QueueIdxWidth-1:0] owner_q;
+  logic [MergeSlotsMax-1:0][QueueIdxWidth-1:0] owner_q;
+  logic [MergeSlotsMax-1:0]                    owner_top_q;
 
   for (genvar s = 0; s < MergeSlotsMax; s++) begin : g_slot
     if (s < MERGE_SLOTS) begin : g_used
@@ -79,8 +80,19 @@ module pdc_sched_merge
         end
       end
 
-      assign free_o[s]     = (state_o[s] == SLOT_FREE);
-      assign displace_o[s] = (state_o[s] == SLOT_FILLED) && !wr_top_i[owner_q[s][EntryBits-1:0]];
+      assign free_o[s] = (state_o[s] == SLOT_FREE);
+      // The owner's class is registered, so a slot can be taken from an owner
+      // that joined the top class one clock before. The owner then repeats its
+      // merge READ, which costs time only.
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          owner_top_q[s] <= 1'b0;
+        end else begin
+          owner_top_q[s] <= wr_top_i[owner_q[s][EntryBits-1:0]];
+        end
+      end
+
+      assign displace_o[s] = (state_o[s] == SLOT_FILLED) && !owner_top_q[s];
 
       `PDC_ASSERT(ReadIntoFreeOrFilled,
                   read_here |-> ((state_q[s] == SLOT_FREE) || (state_q[s] == SLOT_FILLED)))
@@ -88,11 +100,12 @@ module pdc_sched_merge
       `PDC_ASSERT(FilledWhileReading, filled_here |-> (state_q[s] == SLOT_READING))
       `PDC_ASSERT(FreedWhileWriting, free_here |-> (state_q[s] == SLOT_WRITING))
     end else begin : g_unused
-      assign state_q[s]    = SLOT_FREE;
-      assign owner_q[s]    = '0;
-      assign state_o[s]    = SLOT_FREE;
-      assign free_o[s]     = 1'b0;
-      assign displace_o[s] = 1'b0;
+      assign state_q[s]     = SLOT_FREE;
+      assign owner_q[s]     = '0;
+      assign owner_top_q[s] = 1'b0;
+      assign state_o[s]     = SLOT_FREE;
+      assign free_o[s]      = 1'b0;
+      assign displace_o[s]  = 1'b0;
     end
   end
 

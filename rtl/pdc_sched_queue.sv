@@ -125,11 +125,13 @@ module pdc_sched_queue
     return win;
   endfunction
 
+  // Index of a one-hot vector, each bit an OR over the entries that set it
   function automatic logic [QueueIdxWidth-1:0] encode(input vec_t onehot);
     logic [QueueIdxWidth-1:0] index;
-    index = '0;
-    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      if (onehot[i]) index |= QueueIdxWidth'(i);
+    for (int unsigned k = 0; k < QueueIdxWidth; k++) begin
+      vec_t sets;
+      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) sets[i] = ((i >> k) & 1) != 0;
+      index[k] = |(onehot & sets);
     end
     return index;
   endfunction
@@ -143,6 +145,7 @@ module pdc_sched_queue
   vec_t                                            open_q;
   vec_t                                            hit_q;
   logic       [QUEUE_DEPTH-1:0][     AgeWidth-1:0] age_q;
+  vec_t                                            expired_q;
   matrix_t                                         older_q;
 
   // Reads: the write this entry waits for
@@ -184,7 +187,7 @@ module pdc_sched_queue
     end
   end
 
-  assign full_o       = &valid_q;
+  assign full_o = &valid_q;
 
   // ===========================================================================
   // Per-entry decode
@@ -193,7 +196,6 @@ module pdc_sched_queue
   logic    [QUEUE_DEPTH-1:0][BankIdWidth-1:0] bank_id;
   logic    [QUEUE_DEPTH-1:0][BankIdWidth-1:0] next_bank_id;
   logic                                       rd_phase;
-  vec_t                                       expired;
   vec_t                                       rt_class;
   vec_t                                       need_merge;
   vec_t                                       write_ok;
@@ -227,8 +229,7 @@ module pdc_sched_queue
 
       bank_id[e]         = bank_index(req_q[e].addr);
       next_bank_id[e]    = (alloc_i && alloc_onehot[e]) ? bank_index(alloc_req_i.addr) : bank_id[e];
-      expired[e]         = (age_q[e] == '0);
-      unblocked            = !rank_stop_i[req_q[e].addr.rank] && !touched_i[bank_id[e]];
+      unblocked          = !rank_stop_i[req_q[e].addr.rank] && !touched_i[bank_id[e]];
 
       // Legality in the next clock
       rd_legal           = legal_next_i.rd[bank_id[e]][rd_phase];
@@ -273,9 +274,9 @@ module pdc_sched_queue
       vec_t same_top;
       vec_t same_expired;
       same_top = ~(top ^{QUEUE_DEPTH{top[i]}});
-      same_expired = ~(expired ^{QUEUE_DEPTH{expired[i]}});
+      same_expired = ~(expired_q ^{QUEUE_DEPTH{expired_q[i]}});
       beats[i] = ({QUEUE_DEPTH{top[i]}} & ~top) |
-          (same_top & (({QUEUE_DEPTH{expired[i]}} & ~expired) | (same_expired & older_q[i])));
+          (same_top & (({QUEUE_DEPTH{expired_q[i]}} & ~expired_q) | (same_expired & older_q[i])));
     end
   end
 
@@ -308,11 +309,11 @@ module pdc_sched_queue
 
   if (WRITE) begin : g_write_flags
     assign rt_eligible_o = 1'b0;
-    assign expired_eligible_o = |(valid_q & expired & ~reserved_q);
-    assign hold_o = |(valid_q & ~reserved_q & (urgent_q | lookup_q | rt_dep_q | expired));
+    assign expired_eligible_o = |(valid_q & expired_q & ~reserved_q);
+    assign hold_o = |(valid_q & ~reserved_q & (urgent_q | lookup_q | rt_dep_q | expired_q));
   end else begin : g_read_flags
     assign rt_eligible_o      = |(valid_q & ~dep_q & ~reserved_q & rt_class);
-    assign expired_eligible_o = |(valid_q & ~dep_q & expired & ~reserved_q);
+    assign expired_eligible_o = |(valid_q & ~dep_q & expired_q & ~reserved_q);
     assign hold_o             = 1'b0;
   end
 
@@ -323,7 +324,7 @@ module pdc_sched_queue
   vec_t rt_win;
   vec_t exp_win;
 
-  assign exp_win = pick_first(valid_q & expired & ~held_q, older_q);
+  assign exp_win = pick_first(valid_q & expired_q & ~held_q, older_q);
   assign rt_win  = WRITE ? '0 : pick_first(valid_q & rt_class & ~rt_held_q, older_q);
 
   always_comb begin
@@ -334,16 +335,12 @@ module pdc_sched_queue
     rt_req_o.index  = encode(rt_win);
     exp_req_o.index = encode(exp_win);
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      if (rt_win[e]) begin
-        rt_req_o.bank |= bank_id[e];
-        rt_req_o.dep_valid |= dep_q[e];
-        rt_req_o.dep_index |= dep_index_q[e];
-      end
-      if (exp_win[e]) begin
-        exp_req_o.bank |= bank_id[e];
-        exp_req_o.dep_valid |= dep_q[e];
-        exp_req_o.dep_index |= dep_index_q[e];
-      end
+      rt_req_o.bank |= bank_id[e] & {BankIdWidth{rt_win[e]}};
+      rt_req_o.dep_valid |= dep_q[e] & rt_win[e];
+      rt_req_o.dep_index |= dep_index_q[e] & {QueueIdxWidth{rt_win[e]}};
+      exp_req_o.bank |= bank_id[e] & {BankIdWidth{exp_win[e]}};
+      exp_req_o.dep_valid |= dep_q[e] & exp_win[e];
+      exp_req_o.dep_index |= dep_index_q[e] & {QueueIdxWidth{exp_win[e]}};
     end
   end
 
@@ -365,7 +362,7 @@ module pdc_sched_queue
       cas_field[e].merge_read = WRITE && merge_read_need[e];
       cas_field[e].op         = (WRITE && !merge_read_need[e]) ? CMD_WR : CMD_RD;
       cas_field[e].top        = top[e];
-      cas_field[e].expired    = expired[e];
+      cas_field[e].expired    = expired_q[e];
       cas_field[e].addr       = req_q[e].addr;
       cas_field[e].tag        = req_q[e].tag;
       if (WRITE && need_merge[e] && slot_valid_q[e]) begin
@@ -454,6 +451,7 @@ module pdc_sched_queue
       open_q       <= '0;
       hit_q        <= '0;
       age_q        <= '0;
+      expired_q    <= '1;
       dep_q        <= '0;
       dep_index_q  <= '0;
       urgent_q     <= '0;
@@ -465,7 +463,10 @@ module pdc_sched_queue
       for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
 
         // Age
-        if (age_q[e] != '0) age_q[e] <= age_q[e] - 1'b1;
+        if (age_q[e] != '0) begin
+          age_q[e]     <= age_q[e] - 1'b1;
+          expired_q[e] <= (age_q[e] == AgeWidth'(1'b1));
+        end
 
         // Bank state
         if (row_act && (bank_id[e] == issue_i.row_bank)) begin
@@ -507,6 +508,7 @@ module pdc_sched_queue
           open_q[e]       <= alloc_open_i;
           hit_q[e]        <= alloc_hit_i;
           age_q[e]        <= WRITE ? cfg_i.wr_age_limit : cfg_i.rd_age_limit;
+          expired_q[e]    <= WRITE ? (cfg_i.wr_age_limit == '0) : (cfg_i.rd_age_limit == '0);
           dep_q[e]        <= !WRITE && alloc_dep_i;
           dep_index_q[e]  <= alloc_dep_index_i;
           urgent_q[e]     <= WRITE && alloc_urgent_i;

@@ -19,19 +19,19 @@ module pdc_sched_stage2
     input logic write_mode_i,
 
     // Registered candidates and the ACT-only candidate of a new entry
-    input cand_t [GROUPS-1:0] rd_cas_i,
-    input cand_t [GROUPS-1:0] wr_cas_i,
-    input cand_t [GROUPS-1:0] rd_row_i,
-    input cand_t [GROUPS-1:0] wr_row_i,
-    input cand_t              new_row_i,
-    input logic [BankIds-1:0] new_bank_hot_i,
+    input cand_t [ GROUPS-1:0] rd_cas_i,
+    input cand_t [ GROUPS-1:0] wr_cas_i,
+    input cand_t [ GROUPS-1:0] rd_row_i,
+    input cand_t [ GROUPS-1:0] wr_row_i,
+    input cand_t               new_row_i,
+    input logic  [BankIds-1:0] new_bank_hot_i,
 
     // Registered choice of the previous clock and the last CAS bank group
     /* verilator lint_off UNUSEDSIGNAL */
-    input issue_t             prev_i,
+    input issue_t               prev_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic               last_bg_valid_i,
-    input logic [BgWidth-1:0] last_bg_i,
+    input logic                 last_bg_valid_i,
+    input logic   [BgWidth-1:0] last_bg_i,
 
     // Fresh legality and blocks
     input legal_t                   legal_now_i,
@@ -41,8 +41,8 @@ module pdc_sched_stage2
     input dram_cmd_t                maint_cmd_i,
 
     // Merge slots, including the choice of the previous clock
-    input logic        [MergeSlotsMax-1:0]                    slot_free_i,
-    input logic        [MergeSlotsMax-1:0]                    slot_displace_i,
+    input logic [MergeSlotsMax-1:0] slot_free_i,
+    input logic [MergeSlotsMax-1:0] slot_displace_i,
 
     output dram_cmd_t row_cmd_o,
     output dram_cmd_t cas_cmd_o,
@@ -77,21 +77,16 @@ module pdc_sched_stage2
     return BgWidth'(group & (BANK_GROUPS - 1));
   endfunction
 
-  // Helpers look at a few fields of the structs they are given
+  // Maintenance commands are rank-wide, so the helper reads a few fields only
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic maint_legal(input legal_t legal, input dram_cmd_t cmd,
                                        input logic phase);
-    logic legal_bit;
-    case (cmd.op)
-      CMD_PREA:           legal_bit = legal.prea[cmd.rank][phase];
-      CMD_REF:            legal_bit = legal.ref_cmd[cmd.rank][phase];
-      CMD_MRS:            legal_bit = legal.mrs[cmd.rank][phase];
-      CMD_ZQCS, CMD_ZQCL: legal_bit = legal.zq[cmd.rank][phase];
-      CMD_SRE:            legal_bit = legal.sre[cmd.rank][phase];
-      CMD_SRX:            legal_bit = legal.srx[cmd.rank][phase];
-      default:            legal_bit = 1'b0;
-    endcase
-    return legal_bit;
+    return ((cmd.op == CMD_PREA) && legal.prea[cmd.rank][phase]) ||
+        ((cmd.op == CMD_REF) && legal.ref_cmd[cmd.rank][phase]) ||
+        ((cmd.op == CMD_MRS) && legal.mrs[cmd.rank][phase]) ||
+        (((cmd.op == CMD_ZQCS) || (cmd.op == CMD_ZQCL)) && legal.zq[cmd.rank][phase]) ||
+        ((cmd.op == CMD_SRE) && legal.sre[cmd.rank][phase]) ||
+        ((cmd.op == CMD_SRX) && legal.srx[cmd.rank][phase]);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -108,7 +103,7 @@ module pdc_sched_stage2
   // Candidates were found before the commands of the last two clocks reached
   // the tables. Stage 1 drops the banks of the older one, and this stage
   // drops the banks that the previous clock's commands went to.
-  logic [BankIds-1:0] touched_q;
+  logic [ BankIds-1:0] touched_q;
 
   // A pending maintenance command stops the scheduler's own commands to its
   // rank, so nothing of ours lands beside a PREA, REF or MRS.
@@ -133,7 +128,7 @@ module pdc_sched_stage2
   // way to it while it is pending.
   logic maint_ok;
 
-  assign maint_ok = maint_cmd_valid_i && maint_legal(legal_now_i, maint_cmd_i, !rd_phase);
+  assign maint_ok          = maint_cmd_valid_i && maint_legal(legal_now_i, maint_cmd_i, !rd_phase);
   assign maint_cmd_ready_o = maint_ok;
 
   // ===========================================================================
@@ -251,7 +246,8 @@ module pdc_sched_stage2
   // ===========================================================================
 
   // A row command never goes to the bank of a CAS candidate, so the row
-  // choice does not wait for the CAS choice. It takes the phase opposite the
+  // choice does not wait for the CAS choice. A winner that meets one is
+  // dropped for the clock. It takes the phase opposite the
   // CAS of the current mode. When WRITEs and READs sit on different phases, a
   // merge READ in write mode would share the row phase, so a merge READ
   // candidate holds the row commands for that clock.
@@ -260,15 +256,16 @@ module pdc_sched_stage2
   logic     [RowCands-1:0][  RankWidth-1:0] row_rank;
   logic     [RowCands-1:0][    BgWidth-1:0] row_bg;
   row_vec_t                                 row_ok;
+  row_vec_t                                 row_conflict;
   logic     [RowCands-1:0][            1:0] row_key;
   logic                                     row_phase;
   logic                                     merge_read_ok;
 
-  assign row_phase     = (split_phases && write_mode_i) ? rd_phase : !rd_phase;
+  assign row_phase = (split_phases && write_mode_i) ? rd_phase : !rd_phase;
   always_comb begin
     merge_read_ok = 1'b0;
     for (int unsigned c = 0; c < CasCands; c++) begin
-      if (cas_list[c].valid && cas_list[c].merge_read) merge_read_ok = 1'b1;
+      merge_read_ok |= cas_list[c].valid && cas_list[c].merge_read;
     end
     merge_read_ok = merge_read_ok && split_phases && write_mode_i;
   end
@@ -276,19 +273,21 @@ module pdc_sched_stage2
   // Banks as one-hot vectors, so each test is an AND-OR
   logic [RowCands-1:0][BankIds-1:0] row_hot;
   logic [ BankIds-1:0]              cas_banks;
-  logic [ BankIds-1:0]              act_now;
-  logic [ BankIds-1:0]              pre_now;
+  logic [  Phases-1:0][BankIds-1:0] act_now;
+  logic [  Phases-1:0][BankIds-1:0] pre_now;
 
   always_comb begin
     cas_banks = '0;
     for (int unsigned c = 0; c < CasCands; c++) begin
       for (int unsigned b = 0; b < BankIds; b++) begin
-        if (cas_list[c].valid && (cas_bank[c] == BankIdWidth'(b))) cas_banks[b] = 1'b1;
+        cas_banks[b] |= cas_list[c].valid && (cas_bank[c] == BankIdWidth'(b));
       end
     end
     for (int unsigned b = 0; b < BankIds; b++) begin
-      act_now[b] = legal_now_i.act[b][row_phase];
-      pre_now[b] = legal_now_i.pre[b][row_phase];
+      for (int unsigned p = 0; p < Phases; p++) begin
+        act_now[p][b] = legal_now_i.act[b][p];
+        pre_now[p][b] = legal_now_i.pre[b][p];
+      end
     end
   end
 
@@ -301,10 +300,11 @@ module pdc_sched_stage2
     for (int unsigned r = 0; r < RowCands; r++) begin
       // Each list uses a few fields of its candidates
       /* verilator lint_off UNUSEDSIGNAL */
-      cand_t cand;
+      cand_t              cand;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic  base_ok;
-      logic  is_act;
+      logic               base_ok;
+      logic               is_act;
+      logic  [Phases-1:0] legal_phase;
 
       cand = row_list[r];
       if (r == NewCand) begin
@@ -318,13 +318,15 @@ module pdc_sched_stage2
           row_hot[r][b] = ({row_rank[r], row_bg[r], cand.addr.bank} == BankIdWidth'(b));
         end
       end
-      row_bank[r] = {row_rank[r], row_bg[r], cand.addr.bank};
-      is_act = (cand.op == CMD_ACT);
+      row_bank[r]     = {row_rank[r], row_bg[r], cand.addr.bank};
+      is_act          = (cand.op == CMD_ACT);
 
-      base_ok = cand.valid && !(|(row_hot[r] & touched_q)) && !rank_stop[row_rank[r]] &&
-          !(|(row_hot[r] & cas_banks));
-      row_ok[r] = base_ok && !merge_read_ok &&
-          (is_act ? |(row_hot[r] & act_now) : |(row_hot[r] & pre_now));
+      base_ok         = cand.valid && !(|(row_hot[r] & touched_q)) && !rank_stop[row_rank[r]];
+      row_conflict[r] = |(row_hot[r] & cas_banks);
+      for (int unsigned p = 0; p < Phases; p++) begin
+        legal_phase[p] = is_act ? |(row_hot[r] & act_now[p]) : |(row_hot[r] & pre_now[p]);
+      end
+      row_ok[r]  = base_ok && !merge_read_ok && legal_phase[row_phase];
       row_key[r] = {cand.top, cand.expired};
     end
   end
@@ -348,8 +350,9 @@ module pdc_sched_stage2
     end
   end
 
-  // The maintenance command takes the row slot first
-  assign row_pick = maint_ok ? '0 : row_win;
+  // A pending maintenance command holds every row command of ours, so the
+  // choice does not wait for its legality
+  assign row_pick = row_win & ~row_conflict & {RowCands{!maint_cmd_valid_i}};
 
   // ===========================================================================
   // Round-robin pointers
@@ -391,6 +394,7 @@ module pdc_sched_stage2
   dram_cmd_t [CasCands-1:0] cas_field;
   issue_t    [CasCands-1:0] cas_issue;
   dram_cmd_t [RowCands-1:0] row_field;
+  dram_cmd_t                maint_field;
 
   always_comb begin
     for (int unsigned c = 0; c < CasCands; c++) begin
@@ -398,16 +402,16 @@ module pdc_sched_stage2
       /* verilator lint_off UNUSEDSIGNAL */
       cand_t cand;
       /* verilator lint_on UNUSEDSIGNAL */
-      cand                  = cas_list[c];
-      cas_field[c]          = '0;
-      cas_field[c].valid    = 1'b1;
-      cas_field[c].op       = cand.op;
-      cas_field[c].phase    = cas_is_write[c] ? wr_phase_i : rd_phase;
-      cas_field[c].rank     = cas_rank[c];
-      cas_field[c].bg       = cas_bg[c];
-      cas_field[c].bank     = cand.addr.bank;
-      cas_field[c].addr     = DfiAddrWidth'({cand.addr.col, 3'b000});
-      cas_field[c].tag      = cand.tag;
+      cand                         = cas_list[c];
+      cas_field[c]                 = '0;
+      cas_field[c].valid           = 1'b1;
+      cas_field[c].op              = cand.op;
+      cas_field[c].phase           = cas_is_write[c] ? wr_phase_i : rd_phase;
+      cas_field[c].rank            = cas_rank[c];
+      cas_field[c].bg              = cas_bg[c];
+      cas_field[c].bank            = cand.addr.bank;
+      cas_field[c].addr            = DfiAddrWidth'({cand.addr.col, 3'b000});
+      cas_field[c].tag             = cand.tag;
 
       cas_issue[c]                 = '0;
       cas_issue[c].cas_valid       = 1'b1;
@@ -433,18 +437,22 @@ module pdc_sched_stage2
       cand               = row_list[r];
       row_field[r]       = '0;
       row_field[r].valid = 1'b1;
+      row_field[r].phase = row_phase;
       row_field[r].op    = cand.op;
       row_field[r].rank  = row_rank[r];
       row_field[r].bg    = row_bg[r];
       row_field[r].bank  = cand.addr.bank;
       row_field[r].addr  = (cand.op == CMD_ACT) ? DfiAddrWidth'(cand.addr.row) : '0;
     end
+
+    maint_field       = maint_cmd_i;
+    maint_field.valid = 1'b1;
+    maint_field.phase = !rd_phase;
   end
 
   dram_cmd_t cas_cmd;
   issue_t    cas_sel;
   dram_cmd_t row_main;
-  dram_cmd_t maint_field;
   logic      row_valid;
 
   always_comb begin
@@ -456,16 +464,13 @@ module pdc_sched_stage2
     end
     row_main = '0;
     for (int unsigned r = 0; r < RowCands; r++) begin
-      row_main |= row_field[r] & dram_cmd_t'({$bits(dram_cmd_t) {row_win[r]}});
+      row_main |= row_field[r] & dram_cmd_t'({$bits(dram_cmd_t) {row_pick[r]}});
     end
-    row_main.phase    = row_phase;
-    maint_field       = maint_cmd_i;
-    maint_field.valid = 1'b1;
-    maint_field.phase = !rd_phase;
+    row_main |= maint_field & dram_cmd_t'({$bits(dram_cmd_t) {maint_ok}});
   end
 
   assign cas_cmd_o = cas_cmd;
-  assign row_cmd_o = maint_ok ? maint_field : row_main;
+  assign row_cmd_o = row_main;
   assign row_valid = row_cmd_o.valid;
 
   always_comb begin
@@ -491,10 +496,10 @@ module pdc_sched_stage2
       bank = BankIdWidth'(b);
       hit  = 1'b0;
       for (int unsigned c = 0; c < CasCands; c++) begin
-        if (cas_pick[c] && (cas_bank[c] == bank)) hit = 1'b1;
+        hit |= cas_pick[c] && (cas_bank[c] == bank);
       end
       for (int unsigned r = 0; r < RowCands; r++) begin
-        if (row_pick[r] && (row_bank[r] == bank)) hit = 1'b1;
+        hit |= row_pick[r] && (row_bank[r] == bank);
       end
       if (maint_ok && (closes_rank(
               maint_cmd_i.op
@@ -528,7 +533,7 @@ module pdc_sched_stage2
                 ({cas_list[c].addr.rank, cas_list[c].addr.bg} == {cas_rank[c], cas_bg[c]}))
   end
 
-  `PDC_ASSERT(RowOffCasPhase, (cas_cmd_o.valid && row_cmd_o.valid) |->
-                              (cas_cmd_o.phase != row_cmd_o.phase))
+  `PDC_ASSERT(RowOffCasPhase,
+              (cas_cmd_o.valid && row_cmd_o.valid) |-> (cas_cmd_o.phase != row_cmd_o.phase))
 
 endmodule

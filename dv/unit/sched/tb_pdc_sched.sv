@@ -188,6 +188,11 @@ module tb_pdc_sched;
   int                 slot_owner             [MergeSlotsMax];
   int                 displacements = 0;
 
+  // Merge slot occupancy as queues_empty_o sees it: from the merge READ that
+  // found the slot free to the merge_free pulse
+  longint             slot_taken_at          [MergeSlotsMax];
+  longint             slot_freed_at          [MergeSlotsMax];
+
   // Knobs
   int                 drop_pct = 0;
   int                 fifo_busy_pct = 0;
@@ -487,6 +492,7 @@ module tb_pdc_sched;
     if (merge_free) begin
       void'(free_events.pop_front());
       slot_state[merge_free_slot] = SLOT_FREE;
+      slot_freed_at[merge_free_slot] = cyc;
     end
   endtask
 
@@ -564,6 +570,30 @@ module tb_pdc_sched;
     maint_done = maint_ready;
     if (cyc >= trace_from && cyc <= trace_to) trace_clock();
     mode_hist[cyc] = status.write_mode;
+
+    // Empty flag: a burst holds it low from the clock after its queue write
+    // to the second clock after its CAS, and a merge slot from the second
+    // clock after its merge READ to its merge_free pulse, one clock later
+    begin
+      longint y;
+      bit     busy;
+      y    = cyc - 1;
+      busy = 1'b0;
+      foreach (ents[id]) begin
+        if (ents[id].t_enq + 1 <= y && (!ents[id].issued || ents[id].t_issue + 2 >= y)) begin
+          busy = 1'b1;
+        end
+      end
+      for (int s = 0; s < MERGE_SLOTS; s++) begin
+        if (slot_taken_at[s] + 2 <= y &&
+            (slot_freed_at[s] < slot_taken_at[s] || slot_freed_at[s] >= y)) begin
+          busy = 1'b1;
+        end
+      end
+      if (queues_empty !== !busy) begin
+        fail($sformatf("queues_empty_o %0b, expected %0b", queues_empty, !busy));
+      end
+    end
 
     // Lookup and counts
     if (wr_lookup_valid && (wr_lookup_hit !== lookup_expected)) begin
@@ -702,6 +732,7 @@ module tb_pdc_sched;
             fail("merge READ into a busy slot");
           end
           if (s < MERGE_SLOTS) begin
+            if (slot_state[s] == SLOT_FREE) slot_taken_at[s] = cyc;
             slot_state[s] = SLOT_READING;
             slot_owner[s] = id;
             fill_events.push_back('{cyc + 12 + $urandom_range(8), s});
@@ -823,13 +854,13 @@ module tb_pdc_sched;
         $display("  rdq %0d id %0d row %0d hit %0b open %0b dep %0b res %0b priv %0b exp %0b", i,
                  id_of_tag(dut.u_rdq.req_q[i].tag), dut.u_rdq.req_q[i].addr.row,
                  dut.u_rdq.hit_q[i], dut.u_rdq.open_q[i], dut.u_rdq.dep_q[i],
-                 dut.u_rdq.reserved_q[i], dut.u_rdq.privileged_q[i], dut.u_rdq.expired[i]);
+                 dut.u_rdq.reserved_q[i], dut.u_rdq.privileged_q[i], dut.u_rdq.expired_q[i]);
       end
       if (dut.u_wrq.valid_q[i] && bank_of(dut.u_wrq.req_q[i].addr) == bank) begin
         $display("  wrq %0d id %0d row %0d hit %0b open %0b res %0b priv %0b exp %0b slot %0b", i,
                  id_of_tag(dut.u_wrq.req_q[i].tag), dut.u_wrq.req_q[i].addr.row,
                  dut.u_wrq.hit_q[i], dut.u_wrq.open_q[i], dut.u_wrq.reserved_q[i],
-                 dut.u_wrq.privileged_q[i], dut.u_wrq.expired[i], dut.u_wrq.slot_valid_q[i]);
+                 dut.u_wrq.privileged_q[i], dut.u_wrq.expired_q[i], dut.u_wrq.slot_valid_q[i]);
       end
     end
     $display("  bank %0d open %0b row %0d holder %0b write %0b index %0d, model open %0b row %0d",
@@ -951,6 +982,8 @@ module tb_pdc_sched;
     for (int s = 0; s < MergeSlotsMax; s++) begin
       slot_state[s] = SLOT_FREE;
       slot_owner[s] = -1;
+      slot_taken_at[s] = Never;
+      slot_freed_at[s] = Never;
     end
     displacements = 0;
     max_latency   = 0;
@@ -1000,7 +1033,7 @@ module tb_pdc_sched;
     bit named[int];
     foreach (ents[id]) if (!ents[id].issued && ents[id].dep >= 0) named[ents[id].dep] = 1'b1;
     foreach (ents[id]) begin
-      if (ents[id].issued && cyc >= ents[id].t_issue + 2 && !named.exists(id)) ids.push_back(id);
+      if (ents[id].issued && cyc >= ents[id].t_issue + 4 && !named.exists(id)) ids.push_back(id);
     end
     foreach (ids[i]) begin
       ents.delete(ids[i]);

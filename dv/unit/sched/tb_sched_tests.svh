@@ -449,6 +449,46 @@ task automatic test_write_burst_limit();
 endtask
 
 // =============================================================================
+// Write mode at the high watermark
+// =============================================================================
+
+// With reads waiting and nothing urgent or expired, write mode starts in the
+// clock after wq_count_o reaches WQ_HIGH, and not before.
+task automatic test_watermark_start();
+  dram_addr_t park;
+  longint     t_high;
+  longint     t_mode;
+  begin_test("Write mode at the high watermark");
+  reset_all();
+  cfg_req.rd_age_limit = 12'd4095;
+  cfg_req.wr_age_limit = 12'd4095;
+  cfg_req.wq_high      = 6'(QUEUE_DEPTH / 2);
+  cfg_req.wq_low       = 6'd2;
+  park                 = make_addr(0, 1, 3, 1, 0);
+  park_reads(park, 4);
+  clocks(20);
+  t_high = -1;
+  t_mode = -1;
+  for (int i = 0; i < QUEUE_DEPTH / 2 + 2 && t_mode < 0; i++) begin
+    dram_addr_t a;
+    a = make_addr(0, 0, i % 4, 2, i << BurstBits);
+    void'(push_request(1'b1, 1'b0, 1'b0, a));
+    repeat (3) begin
+      @(negedge clk);
+      #2;
+      if (t_high < 0 && wq_count >= cfg.wq_high) t_high = cyc - 1;
+      if (t_mode < 0 && status.write_mode) t_mode = cyc - 1;
+    end
+  end
+  $display("  count at the watermark in clock %0d, write mode from clock %0d", t_high, t_mode);
+  if (t_high < 0) fail("write queue never reached the watermark");
+  else if (t_mode != t_high + 1) fail("write mode not in the clock after the watermark");
+  force_off_rd[bank_of(park)] = 1'b0;
+  drain(1000, "watermark");
+  end_test("Write mode at the high watermark");
+endtask
+
+// =============================================================================
 // Bank-group alternation at tCCD_S
 // =============================================================================
 
@@ -604,6 +644,7 @@ initial begin
   test_slot_displacement();
   test_write_burst_limit();
   test_bank_group_stream();
+  test_watermark_start();
   test_random(1'b0, 4000, "Random traffic, DM on");
   test_random(1'b1, 4000, "Random traffic, DM off");
   test_age_limits();

@@ -339,12 +339,59 @@ clocks, and the bank table lags the choice by one. A new entry joins its queue
 in clock 2, after its ACT-only offer, so a row hit can have its first CAS in
 clock 4.
 
-A bank is reserved by the oldest real-time read that needs it, or otherwise by
-the oldest age-expired entry of the bank. The reservation lasts until the
-holder's CAS has issued. While it lasts no other entry issues ACT, PRE or CAS
-to the bank, except the write the holder depends on. The holder's own PRE and
-ACT are allowed in either direction mode, whatever entries of the current mode
-need the bank.
+A bank is reserved by the oldest real-time read that needs it, which also
+takes the bank from an age holder, or otherwise by an age-expired entry. In
+every clock each queue offers its oldest expired entry whose bank is not
+reserved. A rank holds at most one age reservation at a time, and when an
+expired read and an expired write could both take one rank in the same clock,
+the two queues take turns. The reservation lasts until the holder's CAS has
+issued.
+
+While a real-time reservation lasts, no other entry issues ACT, PRE or CAS to
+the bank, except the write the holder depends on. An age reservation stops the
+ACT and PRE of other entries at once, but their CAS only once the open row has
+served ``MinRun`` (4) CAS since its ACT. An age holder closes an open row only
+after that run, or when no entry of the current mode hits the row. The
+holder's own PRE and ACT are allowed in either direction mode, whatever
+entries of the current mode need the bank.
+
+These two limits keep an age limit from lengthening the worst wait. Without
+them, every bank could hold an age reservation at once, and each holder cut
+the row-hit run of its bank to one CAS, so the row changes of every bank were
+serialized. One reservation per rank alone still left short limits above the
+worst wait with no limit. The limits were chosen by measurement in the
+scheduler's unit testbench, which keeps both queues full with reads and
+writes spread over four rows of every bank and prints the worst wait from
+queue write to CAS of a best-effort burst. The table below gives the largest
+of seeds 1 to 3 on the default build, in clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read and write age limits (clocks)
+     - One per bank
+     - One per rank, ``MinRun`` 8
+     - One per rank, ``MinRun`` 4 (chosen)
+   * - 256 and 512 (reset)
+     - 1049
+     - 592
+     - 642
+   * - 0 and 0
+     - 1645
+     - 584
+     - 550
+   * - 1 and 1
+     - 2159
+     - 659
+     - 594
+   * - 4095 and 4095
+     - 704
+     - 646
+     - 632
+
+No wait reaches a limit of 4095, so the last row is the worst wait with no age
+limit. It moves by about 100 clocks with the schedule alone, because the
+stimulus follows the queue room.
 
 5.3 Direction and write drain
 -----------------------------

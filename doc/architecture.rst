@@ -350,8 +350,11 @@ issued.
 While a real-time reservation lasts, no other entry issues ACT, PRE or CAS to
 the bank, except the write the holder depends on. An age reservation stops the
 ACT and PRE of other entries at once, but their CAS only once the open row has
-served ``MinRun`` (4) CAS since its ACT. An age holder closes an open row only
-after that run, or when no entry of the current mode hits the row. The
+served its run, which is ``MinRun`` (4) CAS or ``RunClocks`` (64) clocks since
+its ACT, whichever comes first. An age holder closes an open row only after
+that run, or when no entry of the current mode hits the row. The clock bound
+ends a run whose hits cannot issue, for example WRITEs that stay illegal while
+a read holder waits in write mode. The
 holder's own PRE and ACT are allowed in either direction mode, whatever
 entries of the current mode need the bank.
 

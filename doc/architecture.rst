@@ -350,12 +350,12 @@ issued.
 While a real-time reservation lasts, no other entry issues ACT, PRE or CAS to
 the bank, except the write the holder depends on. An age reservation stops the
 ACT and PRE of other entries at once, but their CAS only once the open row has
-served its run, which is ``MinRun`` (4) CAS or ``RunClocks`` (64) clocks since
-its ACT, whichever comes first. An age holder of the current direction, or
-the write it depends on, closes an open row only after that run, or when no
-entry of the current mode hits the row. An age holder of the other direction
-closes it at once, so that it is ready when the direction turns. The clock
-bound ends a run whose hits cannot issue. The
+served its run, which is ``MinRun`` (4) CAS or ``RunClocks`` (32) clocks since
+its ACT, whichever comes first. An age holder, or the write it depends on,
+closes an open row only after that run, or when no entry of the current mode
+hits the row. The clock bound ends a run whose hits cannot issue, and it is
+short enough that a holder of the other direction prepares its bank within
+one direction turn (``TurnClocks``). The
 holder's own PRE and ACT are allowed in either direction mode, whatever
 entries of the current mode need the bank.
 

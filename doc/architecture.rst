@@ -359,15 +359,18 @@ one direction turn (``TurnClocks``). The
 holder's own PRE and ACT are allowed in either direction mode, whatever
 entries of the current mode need the bank.
 
-These two limits keep an age limit from lengthening the worst wait. Without
-them, every bank could hold an age reservation at once, and each holder cut
-the row-hit run of its bank to one CAS, so the row changes of every bank were
+These limits keep an age limit from lengthening the worst wait. Without them,
+every bank could hold an age reservation at once, and each holder cut the
+row-hit run of its bank to one CAS, so the row changes of every bank were
 serialized. One reservation per rank alone still left short limits above the
-worst wait with no limit. The limits were chosen by measurement in the
+worst wait with no limit, and a run of ``MinRun`` CAS alone let a holder wait
+for hits that could not issue. The limits were chosen by measurement in the
 scheduler's unit testbench, which keeps both queues full with reads and
 writes spread over four rows of every bank and prints the worst wait from
 queue write to CAS of a best-effort burst. The table below gives the largest
-of seeds 1 to 3 on the default build, in clocks.
+of seeds 1 to 3 on the default build, in clocks. The first three columns were
+measured before the reservation requests were registered, which now delays a
+grant by one clock.
 
 .. list-table::
    :header-rows: 1
@@ -375,27 +378,34 @@ of seeds 1 to 3 on the default build, in clocks.
    * - Read and write age limits (clocks)
      - One per bank
      - One per rank, ``MinRun`` 8
-     - One per rank, ``MinRun`` 4 (chosen)
+     - One per rank, ``MinRun`` 4
+     - One per rank, ``MinRun`` 4, ``RunClocks`` 32 (chosen)
    * - 256 and 512 (reset)
      - 1049
      - 592
      - 642
+     - 650
    * - 0 and 0
      - 1645
      - 584
      - 550
+     - 790
    * - 1 and 1
      - 2159
      - 659
      - 594
+     - 717
    * - 4095 and 4095
      - 704
      - 646
      - 632
+     - 868
 
 No wait reaches a limit of 4095, so the last row is the worst wait with no age
-limit. It moves by about 100 clocks with the schedule alone, because the
-stimulus follows the queue room.
+limit. It moves by up to 270 clocks between seeds with the schedule alone,
+because the stimulus follows the queue room (593 to 868 clocks in the last
+column). The unit testbench fails when a limited worst wait exceeds the worst
+wait with no limit by more than a quarter.
 
 5.3 Direction and write drain
 -----------------------------

@@ -69,12 +69,6 @@ module pdc_sched
 
   localparam int unsigned EntryBits = $clog2(QUEUE_DEPTH);
 
-  // Banks that exist in this build
-  function automatic logic bank_used(input int unsigned bank);
-    return ((bank >> (BgWidth + BankWidth)) < RANKS) &&
-        (((bank >> BankWidth) & ((1 << BgWidth) - 1)) < (1 << bg_bits(DEVICE_WIDTH)));
-  endfunction
-
   `PDC_ASSERT_STATIC(QueueDepthLegal, QUEUE_DEPTH >= 2 && QUEUE_DEPTH <= QueueDepthMax)
   `PDC_ASSERT_STATIC(MergeSlotsLegal, MERGE_SLOTS >= 1 && MERGE_SLOTS <= MergeSlotsMax)
 
@@ -84,6 +78,7 @@ module pdc_sched
 
   issue_t                                           issue;
   issue_t                                           issue_q;
+  issue_t                                           issue2_q;
   logic        [      BankIds-1:0]                  touched;
   logic                                             write_mode;
   logic                                             wr_phase_q;
@@ -128,10 +123,13 @@ module pdc_sched
   logic        [      BankIds-1:0]                  hit_rd;
   logic        [      BankIds-1:0]                  hit_wr;
   logic        [      BankIds-1:0]                  hit_merge;
+  logic        [      BankIds-1:0]                  run_done;
 
   // Merge slots
   slot_state_e [MergeSlotsMax-1:0]                  slot_state;
   logic        [MergeSlotsMax-1:0]                  slot_free;
+  logic        [MergeSlotsMax-1:0]                  slot_base_free;
+  logic        [MergeSlotsMax-1:0]                  slot_base_displace;
   logic        [MergeSlotsMax-1:0]                  slot_displace;
   logic                                             slots_idle;
 
@@ -196,8 +194,11 @@ module pdc_sched
     new_d.held    = req_held;
     new_d.need_rd = req_need_rd;
     new_d.need_wr = req_need_wr;
+    // One-hot bank, limited to the banks of the build
     for (int unsigned b = 0; b < BankIds; b++) begin
-      new_d.bank_hot[b] = (bank_index(qreq_i.addr) == BankIdWidth'(b)) && bank_used(b);
+      new_d.bank_hot[b] = (bank_index(qreq_i.addr) == BankIdWidth'(b)) &&
+          ((b >> (BgWidth + BankWidth)) < RANKS) &&
+          (((b >> BankWidth) & ((1 << BgWidth) - 1)) < (1 << bg_bits(DEVICE_WIDTH)));
     end
   end
 
@@ -304,9 +305,10 @@ module pdc_sched
       .hit_rd_i          (hit_rd),
       .hit_wr_i          (hit_wr),
       .hit_merge_i       (hit_merge),
+      .run_done_i        (run_done),
       .slot_state_i      (slot_state),
-      .slot_free_i       (|slot_free),
-      .slot_displace_i   (|slot_displace),
+      .slot_free_i       (|slot_base_free),
+      .slot_displace_i   (|slot_base_displace),
       .legal_next_i      (legal_next_i),
       .rank_stop_i       (rank_stop),
       .touched_i         (touched),
@@ -361,9 +363,10 @@ module pdc_sched
       .hit_rd_i          (hit_rd),
       .hit_wr_i          (hit_wr),
       .hit_merge_i       (hit_merge),
+      .run_done_i        (run_done),
       .slot_state_i      (slot_state),
-      .slot_free_i       (|slot_free),
-      .slot_displace_i   (|slot_displace),
+      .slot_free_i       (|slot_base_free),
+      .slot_displace_i   (|slot_base_displace),
       .legal_next_i      (legal_next_i),
       .rank_stop_i       (rank_stop),
       .touched_i         (touched),
@@ -421,7 +424,8 @@ module pdc_sched
       .need_wr_o      (need_wr),
       .hit_rd_o       (hit_rd),
       .hit_wr_o       (hit_wr),
-      .hit_merge_o    (hit_merge)
+      .hit_merge_o    (hit_merge),
+      .run_done_o     (run_done)
   );
 
   // ===========================================================================
@@ -441,6 +445,8 @@ module pdc_sched
       .merge_free_slot_i  (merge_free_slot_i),
       .wr_top_i           (wr_top),
       .state_o            (slot_state),
+      .base_free_o        (slot_base_free),
+      .base_displace_o    (slot_base_displace),
       .free_o             (slot_free),
       .displace_o         (slot_displace),
       .all_free_o         (slots_idle)
@@ -494,6 +500,7 @@ module pdc_sched
       .new_row_i        (new_row_cand),
       .new_bank_hot_i   (new_q.bank_hot),
       .prev_i           (issue_q),
+      .prev2_i          (issue2_q),
       .last_bg_valid_i  (last_bg_valid_q),
       .last_bg_i        (last_bg_q),
       .legal_now_i      (legal_now_i),
@@ -514,10 +521,12 @@ module pdc_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q         <= '0;
+      issue2_q        <= '0;
       last_bg_valid_q <= 1'b0;
       last_bg_q       <= '0;
     end else begin
-      issue_q <= issue;
+      issue_q  <= issue;
+      issue2_q <= issue_q;
       if (issue.cas_valid) begin
         last_bg_valid_q <= 1'b1;
         last_bg_q       <= cas_cmd_o.bg;

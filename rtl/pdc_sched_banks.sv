@@ -50,7 +50,8 @@ module pdc_sched_banks
     output logic    [BankIds-1:0] need_wr_o,
     output logic    [BankIds-1:0] hit_rd_o,
     output logic    [BankIds-1:0] hit_wr_o,
-    output logic    [BankIds-1:0] hit_merge_o
+    output logic    [BankIds-1:0] hit_merge_o,
+    output logic    [BankIds-1:0] run_done_o
 );
 
   `include "pdc_assert.svh"
@@ -106,14 +107,59 @@ module pdc_sched_banks
   // Reservations
   // ===========================================================================
 
+  // A dependency that the registered command settles is not taken over
+  function automatic logic dep_issued(input logic [QueueIdxWidth-1:0] index);
+    return issue_i.cas_valid && issue_i.cas_write_queue && !issue_i.cas_merge_read &&
+        (issue_i.cas_index == index);
+  endfunction
+
   holder_t [BankIds-1:0] holder_q;
   logic                  turn_write_q;
   logic                  turn_write_d;
 
+  // At most one age reservation per rank at a time, so the other banks of
+  // the rank keep their row hits. An expired read and an expired write that
+  // could both take the rank in one clock take turns.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RankWidth-1:0] rank_of(input logic [BankIdWidth-1:0] bank);
+    return bank[BankIdWidth-1-:RankWidth];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [RanksMax-1:0] age_busy;
+  logic                rd_ready;
+  logic                wr_ready;
+  logic                same_rank;
+  logic                rd_rank_ok;
+  logic                wr_rank_ok;
+
+  always_comb begin
+    age_busy = '0;
+    for (int unsigned b = 0; b < BankIds; b++) begin
+      for (int unsigned r = 0; r < RanksMax; r++) begin
+        age_busy[r] |= holder_q[b].valid && !holder_q[b].rt &&
+            (rank_of(BankIdWidth'(b)) == RankWidth'(r));
+      end
+    end
+  end
+
+  assign rd_ready = rd_exp_req_i.valid && !holder_q[rd_exp_req_i.bank].valid &&
+      !(issue_i.cas_valid && !issue_i.cas_write_queue &&
+        (issue_i.cas_index == rd_exp_req_i.index));
+  assign wr_ready = wr_exp_req_i.valid && !holder_q[wr_exp_req_i.bank].valid &&
+      !(issue_i.cas_valid && issue_i.cas_write_queue && !issue_i.cas_merge_read &&
+        (issue_i.cas_index == wr_exp_req_i.index));
+  assign same_rank = (rank_of(rd_exp_req_i.bank) == rank_of(wr_exp_req_i.bank));
+  assign rd_rank_ok = !age_busy[rank_of(
+      rd_exp_req_i.bank
+  )] && !(same_rank && wr_ready && turn_write_q);
+  assign wr_rank_ok = !age_busy[rank_of(
+      wr_exp_req_i.bank
+  )] && !(same_rank && rd_ready && !turn_write_q);
+
   always_comb begin
     turn_write_d = turn_write_q;
-    if (rd_exp_req_i.valid && wr_exp_req_i.valid && (rd_exp_req_i.bank == wr_exp_req_i.bank) &&
-        !holder_q[rd_exp_req_i.bank].valid) begin
+    if (rd_ready && wr_ready && same_rank && !age_busy[rank_of(rd_exp_req_i.bank)]) begin
       turn_write_d = !turn_write_q;
     end
   end
@@ -157,23 +203,21 @@ module pdc_sched_banks
             !holder_q[b].valid &&
             !(issue_i.cas_valid && issue_i.cas_write_queue && !issue_i.cas_merge_read &&
               (issue_i.cas_index == wr_exp_req_i.index));
-        if (rd_grant && wr_grant) begin
-          rd_grant = !turn_write_q;
-          wr_grant = turn_write_q;
-        end
+        rd_grant = rd_grant && rd_rank_ok;
+        wr_grant = wr_grant && wr_rank_ok;
 
         if (rt_grant) begin
           holder_d           = '0;
           holder_d.valid     = 1'b1;
           holder_d.rt        = 1'b1;
           holder_d.index     = rt_req_i.index;
-          holder_d.dep_valid = rt_req_i.dep_valid;
+          holder_d.dep_valid = rt_req_i.dep_valid && !dep_issued(rt_req_i.dep_index);
           holder_d.dep_index = rt_req_i.dep_index;
         end else if (rd_grant) begin
           holder_d           = '0;
           holder_d.valid     = 1'b1;
           holder_d.index     = rd_exp_req_i.index;
-          holder_d.dep_valid = rd_exp_req_i.dep_valid;
+          holder_d.dep_valid = rd_exp_req_i.dep_valid && !dep_issued(rd_exp_req_i.dep_index);
           holder_d.dep_index = rd_exp_req_i.dep_index;
         end else if (wr_grant) begin
           holder_d       = '0;
@@ -213,6 +257,48 @@ module pdc_sched_banks
   end
 
   assign holder_o = holder_q;
+
+  // ===========================================================================
+  // Row-hit runs
+  // ===========================================================================
+
+  // CAS commands and clocks since the bank's last ACT, each saturating. An age
+  // holder closes an open row only once the run is done, so the hits that
+  // were queued for the row are not cut short by every expired entry. The
+  // clock bound ends a run whose hits cannot issue.
+  localparam int unsigned MinRun = 4;
+  localparam int unsigned RunClocks = 32;
+  localparam int unsigned RunWidth = $clog2(MinRun + 1);
+  localparam int unsigned OpenWidth = $clog2(RunClocks + 1);
+
+  for (genvar b = 0; b < BankIds; b++) begin : g_run
+    if (bank_used(b)) begin : g_used
+      localparam logic [BankIdWidth-1:0] Bank = BankIdWidth'(unsigned'(b));
+      logic [ RunWidth-1:0] run_q;
+      logic [OpenWidth-1:0] open_clocks_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          run_q         <= '0;
+          open_clocks_q <= '0;
+        end else if (issue_i.row_valid && (issue_i.row_op == CMD_ACT) &&
+                     (issue_i.row_bank == Bank)) begin
+          run_q         <= '0;
+          open_clocks_q <= '0;
+        end else begin
+          if (issue_i.cas_valid && (issue_i.cas_bank == Bank) && (run_q < RunWidth'(MinRun))) begin
+            run_q <= run_q + 1'b1;
+          end
+          if (open_clocks_q < OpenWidth'(RunClocks)) open_clocks_q <= open_clocks_q + 1'b1;
+        end
+      end
+
+      assign run_done_o[b] = (run_q >= RunWidth'(MinRun)) ||
+          (open_clocks_q >= OpenWidth'(RunClocks)) || holder_q[b].rt;
+    end else begin : g_unused
+      assign run_done_o[b] = 1'b1;
+    end
+  end
 
 `ifdef PDC_ASSERT_ON
   logic [BankIds-1:0] rt_reserved;

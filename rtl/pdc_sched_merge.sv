@@ -26,6 +26,8 @@ module pdc_sched_merge
 
     // Slot view
     output slot_state_e [MergeSlotsMax-1:0] state_o,
+    output logic        [MergeSlotsMax-1:0] base_free_o,
+    output logic        [MergeSlotsMax-1:0] base_displace_o,
     output logic        [MergeSlotsMax-1:0] free_o,
     output logic        [MergeSlotsMax-1:0] displace_o,
     output logic                            all_free_o
@@ -70,17 +72,8 @@ slot_state_e [MergeSlotsMax-1:0] state_q;
         end
       end
 
-      // The view includes the command registered in this clock
-      always_comb begin
-        state_o[s] = state_q[s];
-        if (read_here) begin
-          state_o[s] = SLOT_READING;
-        end else if (write_here) begin
-          state_o[s] = SLOT_WRITING;
-        end
-      end
+      assign state_o[s] = state_q[s];
 
-      assign free_o[s] = (state_o[s] == SLOT_FREE);
       // The owner's class is registered, so a slot can be taken from an owner
       // that joined the top class one clock before. The owner then repeats its
       // merge READ, which costs time only.
@@ -92,7 +85,12 @@ slot_state_e [MergeSlotsMax-1:0] state_q;
         end
       end
 
-      assign displace_o[s] = (state_o[s] == SLOT_FILLED) && !owner_top_q[s];
+      // Stage 1 reads the registered state, and stage 2 also sees the
+      // command registered in this clock
+      assign base_free_o[s]     = (state_q[s] == SLOT_FREE);
+      assign base_displace_o[s] = (state_q[s] == SLOT_FILLED) && !owner_top_q[s];
+      assign free_o[s]          = base_free_o[s] && !read_here;
+      assign displace_o[s]      = base_displace_o[s] && !read_here && !write_here;
 
       `PDC_ASSERT(ReadIntoFreeOrFilled,
                   read_here |-> ((state_q[s] == SLOT_FREE) || (state_q[s] == SLOT_FILLED)))
@@ -100,12 +98,14 @@ slot_state_e [MergeSlotsMax-1:0] state_q;
       `PDC_ASSERT(FilledWhileReading, filled_here |-> (state_q[s] == SLOT_READING))
       `PDC_ASSERT(FreedWhileWriting, free_here |-> (state_q[s] == SLOT_WRITING))
     end else begin : g_unused
-      assign state_q[s]     = SLOT_FREE;
-      assign owner_q[s]     = '0;
-      assign owner_top_q[s] = 1'b0;
-      assign state_o[s]     = SLOT_FREE;
-      assign free_o[s]      = 1'b0;
-      assign displace_o[s]  = 1'b0;
+      assign state_q[s]         = SLOT_FREE;
+      assign owner_q[s]         = '0;
+      assign owner_top_q[s]     = 1'b0;
+      assign state_o[s]         = SLOT_FREE;
+      assign base_free_o[s]     = 1'b0;
+      assign base_displace_o[s] = 1'b0;
+      assign free_o[s]          = 1'b0;
+      assign displace_o[s]      = 1'b0;
     end
   end
 

@@ -56,6 +56,7 @@ module pdc_sched_queue
     input logic    [BankIds-1:0] hit_rd_i,
     input logic    [BankIds-1:0] hit_wr_i,
     input logic    [BankIds-1:0] hit_merge_i,
+    input logic    [BankIds-1:0] run_done_i,
 
     // Merge slots
     input slot_state_e [MergeSlotsMax-1:0] slot_state_i,
@@ -171,30 +172,47 @@ module pdc_sched_queue
   vec_t                                            hit_rd_q;
   vec_t                                            hit_wr_q;
   vec_t                                            hit_merge_q;
+  vec_t                                            run_done_q;
 
   // ===========================================================================
   // Allocation
   // ===========================================================================
 
   vec_t                                            alloc_onehot;
+  vec_t                                            leaving;
 
-  // Lowest free entry, as an AND tree per entry rather than a carry chain
+  // The lowest free entry is found from the next valid bits and registered,
+  // so the entry written in a clock is known from its start
+  vec_t                                            valid_next;
+  vec_t                                            free_pick_d;
+  vec_t                                            free_pick_q;
+
   always_comb begin
+    valid_next = (valid_q & ~leaving) | (alloc_onehot & {QUEUE_DEPTH{alloc_i}});
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
       vec_t below;
       for (int unsigned j = 0; j < QUEUE_DEPTH; j++) below[j] = (j < i);
-      alloc_onehot[i] = !valid_q[i] && (&(valid_q | ~below));
+      free_pick_d[i] = !valid_next[i] && (&(valid_next | ~below));
     end
   end
 
-  assign full_o = &valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_pick_q <= vec_t'(1);
+    end else begin
+      free_pick_q <= free_pick_d;
+    end
+  end
+
+  assign alloc_onehot = free_pick_q;
+
+  assign full_o       = &valid_q;
 
   // ===========================================================================
   // Per-entry decode
   // ===========================================================================
 
   logic    [QUEUE_DEPTH-1:0][BankIdWidth-1:0] bank_id;
-  logic    [QUEUE_DEPTH-1:0][BankIdWidth-1:0] next_bank_id;
   logic                                       rd_phase;
   vec_t                                       rt_class;
   vec_t                                       need_merge;
@@ -228,7 +246,6 @@ module pdc_sched_queue
       logic wr_legal;
 
       bank_id[e]         = bank_index(req_q[e].addr);
-      next_bank_id[e]    = (alloc_i && alloc_onehot[e]) ? bank_index(alloc_req_i.addr) : bank_id[e];
       unblocked          = !rank_stop_i[req_q[e].addr.rank] && !touched_i[bank_id[e]];
 
       // Legality in the next clock
@@ -247,12 +264,12 @@ module pdc_sched_queue
 
       // CAS readiness
       if (WRITE) begin
-        cas_ready[e] = valid_q[e] && hit_q[e] && !reserved_q[e] && unblocked &&
+        cas_ready[e] = valid_q[e] && hit_q[e] && !(reserved_q[e] && run_done_q[e]) && unblocked &&
             ((write_mode_i && write_ok[e] && wr_legal) ||
              (merge_read_need[e] && slot_ok && rd_legal));
       end else begin
-        cas_ready[e] = valid_q[e] && hit_q[e] && !dep_q[e] && !reserved_q[e] && unblocked &&
-            !write_mode_i && rd_legal;
+        cas_ready[e] = valid_q[e] && hit_q[e] && !dep_q[e] && !(reserved_q[e] && run_done_q[e]) &&
+            unblocked && !write_mode_i && rd_legal;
       end
 
       // Row commands prepare banks for the other mode only where the current
@@ -262,7 +279,8 @@ module pdc_sched_queue
       end else begin
         mode_row_ok = !write_mode_i || privileged_q[e] || !need_wr_q[e];
       end
-      pre_ok = privileged_q[e] || !(hit_merge_q[e] || (write_mode_i ? hit_wr_q[e] : hit_rd_q[e]));
+      pre_ok = (privileged_q[e] && run_done_q[e]) ||
+          !(hit_merge_q[e] || (write_mode_i ? hit_wr_q[e] : hit_rd_q[e]));
       row_ready[e] = valid_q[e] && !hit_q[e] && !reserved_q[e] && unblocked && mode_row_ok &&
           (open_q[e] ? (pre_ok && pre_legal) : act_legal);
     end
@@ -321,26 +339,49 @@ module pdc_sched_queue
   // Reservation requests
   // ===========================================================================
 
-  vec_t rt_win;
-  vec_t exp_win;
-
-  assign exp_win = pick_first(valid_q & expired_q & ~held_q, older_q);
-  assign rt_win  = WRITE ? '0 : pick_first(valid_q & rt_class & ~rt_held_q, older_q);
+  // Requests are registered, so they leave out the entries and dependencies
+  // that the registered command removes in this clock. The bank table checks
+  // the next command when it grants.
+  vec_t      rt_win;
+  vec_t      exp_win;
+  vec_t      settled;
+  hold_req_t rt_req_d;
+  hold_req_t exp_req_d;
 
   always_comb begin
-    rt_req_o        = '0;
-    exp_req_o       = '0;
-    rt_req_o.valid  = |rt_win;
-    exp_req_o.valid = |exp_win;
-    rt_req_o.index  = encode(rt_win);
-    exp_req_o.index = encode(exp_win);
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      rt_req_o.bank |= bank_id[e] & {BankIdWidth{rt_win[e]}};
-      rt_req_o.dep_valid |= dep_q[e] & rt_win[e];
-      rt_req_o.dep_index |= dep_index_q[e] & {QueueIdxWidth{rt_win[e]}};
-      exp_req_o.bank |= bank_id[e] & {BankIdWidth{exp_win[e]}};
-      exp_req_o.dep_valid |= dep_q[e] & exp_win[e];
-      exp_req_o.dep_index |= dep_index_q[e] & {QueueIdxWidth{exp_win[e]}};
+      settled[e] = issue_i.cas_valid && issue_i.cas_write_queue && !issue_i.cas_merge_read &&
+          (issue_i.cas_index == dep_index_q[e]);
+    end
+  end
+
+  assign exp_win = pick_first(valid_q & ~leaving & expired_q & ~held_q, older_q);
+  assign rt_win  = WRITE ? '0 : pick_first(valid_q & ~leaving & rt_class & ~rt_held_q, older_q);
+
+  always_comb begin
+    rt_req_d        = '0;
+    exp_req_d       = '0;
+    rt_req_d.valid  = |rt_win;
+    exp_req_d.valid = |exp_win;
+    rt_req_d.index  = encode(rt_win);
+    exp_req_d.index = encode(exp_win);
+    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+      rt_req_d.bank |= bank_id[e] & {BankIdWidth{rt_win[e]}};
+      rt_req_d.dep_valid |= dep_q[e] & !settled[e] & rt_win[e];
+      rt_req_d.dep_index |= dep_index_q[e] & {QueueIdxWidth{rt_win[e]}};
+      exp_req_d.bank |= bank_id[e] & {BankIdWidth{exp_win[e]}};
+      exp_req_d.dep_valid |= dep_q[e] & !settled[e] & exp_win[e];
+      exp_req_d.dep_index |= dep_index_q[e] & {QueueIdxWidth{exp_win[e]}};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rt_req_o  <= '0;
+      exp_req_o <= '0;
+    end else begin
+      rt_req_o  <= rt_req_d;
+      exp_req_o <= exp_req_d;
     end
   end
 
@@ -416,8 +457,6 @@ module pdc_sched_queue
   // ===========================================================================
 
   // An entry whose CAS is in the issue register has already left
-  vec_t leaving;
-
   always_comb begin
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
       leaving[e] = issue_i.cas_valid && (issue_i.cas_write_queue == WRITE) &&
@@ -538,10 +577,22 @@ module pdc_sched_queue
   // Reservation and bank summaries per entry
   // ===========================================================================
 
-  vec_t held_d;
-  vec_t rt_held_d;
-  vec_t reserved_d;
-  vec_t privileged_d;
+  // The bank of the entry being written is looked up once, and the entry
+  // takes that answer instead of its own. A new entry is never the holder or
+  // the write a holder waits for, because both are valid entries.
+  vec_t                      held_d;
+  vec_t                      rt_held_d;
+  vec_t                      reserved_d;
+  vec_t                      privileged_d;
+  vec_t                      alloc_here;
+  logic    [BankIdWidth-1:0] alloc_bank;
+  /* verilator lint_off UNUSEDSIGNAL */
+  holder_t                   alloc_holder;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign alloc_here   = alloc_onehot & {QUEUE_DEPTH{alloc_i}};
+  assign alloc_bank   = bank_index(alloc_req_i.addr);
+  assign alloc_holder = holder_i[alloc_bank];
 
   always_comb begin
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
@@ -549,7 +600,7 @@ module pdc_sched_queue
       logic    is_holder;
       logic    is_dep;
 
-      holder = holder_i[next_bank_id[e]];
+      holder = holder_i[bank_id[e]];
       is_holder = holder.valid && (holder.write == WRITE) && (holder.index == QueueIdxWidth'(e));
       is_dep = WRITE && holder.valid && !holder.write && holder.dep_valid &&
           (holder.dep_index == QueueIdxWidth'(e));
@@ -558,6 +609,12 @@ module pdc_sched_queue
       rt_held_d[e] = holder.valid && holder.rt;
       reserved_d[e] = holder.valid && !is_holder && !is_dep;
       privileged_d[e] = is_holder || is_dep;
+      if (alloc_here[e]) begin
+        held_d[e]       = alloc_holder.valid;
+        rt_held_d[e]    = alloc_holder.valid && alloc_holder.rt;
+        reserved_d[e]   = alloc_holder.valid;
+        privileged_d[e] = 1'b0;
+      end
     end
   end
 
@@ -572,17 +629,28 @@ module pdc_sched_queue
       hit_rd_q     <= '0;
       hit_wr_q     <= '0;
       hit_merge_q  <= '0;
+      run_done_q   <= '0;
     end else begin
       held_q       <= held_d;
       rt_held_q    <= rt_held_d;
       reserved_q   <= reserved_d;
       privileged_q <= privileged_d;
       for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-        need_rd_q[e]   <= need_rd_i[next_bank_id[e]];
-        need_wr_q[e]   <= need_wr_i[next_bank_id[e]];
-        hit_rd_q[e]    <= hit_rd_i[next_bank_id[e]];
-        hit_wr_q[e]    <= hit_wr_i[next_bank_id[e]];
-        hit_merge_q[e] <= hit_merge_i[next_bank_id[e]];
+        if (alloc_here[e]) begin
+          need_rd_q[e]   <= need_rd_i[alloc_bank];
+          need_wr_q[e]   <= need_wr_i[alloc_bank];
+          hit_rd_q[e]    <= hit_rd_i[alloc_bank];
+          hit_wr_q[e]    <= hit_wr_i[alloc_bank];
+          hit_merge_q[e] <= hit_merge_i[alloc_bank];
+          run_done_q[e]  <= run_done_i[alloc_bank];
+        end else begin
+          need_rd_q[e]   <= need_rd_i[bank_id[e]];
+          need_wr_q[e]   <= need_wr_i[bank_id[e]];
+          hit_rd_q[e]    <= hit_rd_i[bank_id[e]];
+          hit_wr_q[e]    <= hit_wr_i[bank_id[e]];
+          hit_merge_q[e] <= hit_merge_i[bank_id[e]];
+          run_done_q[e]  <= run_done_i[bank_id[e]];
+        end
       end
     end
   end
@@ -592,6 +660,7 @@ module pdc_sched_queue
   // ===========================================================================
 
   `PDC_ASSERT(AllocHasRoom, alloc_i |-> !full_o)
+  `PDC_ASSERT(AllocLowestFree, !full_o |-> (alloc_onehot == (~valid_q & (valid_q + 1'b1))))
   `PDC_ASSERT(IssueValidEntry, (cas_here && !issue_i.cas_merge_read) |-> valid_q[issue_i.cas_index])
   `PDC_ASSERT(ReadNeverMergeRead, !WRITE |-> !(cas_here && issue_i.cas_merge_read))
   `PDC_ASSERT(AgeOrderTotal, $onehot0(pick_first(valid_q, older_q)))

@@ -29,6 +29,7 @@ module pdc_sched_stage2
     // Registered choice of the previous clock and the last CAS bank group
     /* verilator lint_off UNUSEDSIGNAL */
     input issue_t               prev_i,
+    input issue_t               prev2_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                 last_bg_valid_i,
     input logic   [BgWidth-1:0] last_bg_i,
@@ -170,13 +171,16 @@ module pdc_sched_stage2
       is_read     = (cand.op == CMD_RD);
       mode_ok     = cand.merge_read || (cand.write == write_mode_i);
 
-      // A merge READ needs a slot. Stage 1 found a merged WRITE's slot filled,
-      // and only the previous clock's merge READ can have taken it since.
+      // A merge READ needs a slot. Stage 1 found a merged WRITE's slot filled
+      // from the registered slot state, and only the merge READs of the last
+      // two clocks can have taken it since.
       if (cand.merge_read) begin
         slot_ok = any_free || (cand.top && any_displace);
       end else if (cand.write && cand.tag.merge) begin
         slot_ok = !(prev_i.cas_valid && prev_i.cas_merge_read &&
-                    (prev_i.cas_slot == cand.tag.merge_slot));
+                    (prev_i.cas_slot == cand.tag.merge_slot)) &&
+            !(prev2_i.cas_valid && prev2_i.cas_merge_read &&
+              (prev2_i.cas_slot == cand.tag.merge_slot));
       end else begin
         slot_ok = 1'b1;
       end

@@ -624,6 +624,14 @@ task automatic test_age_limits();
   heavy_load(4095, 4095, 6000, worst_none);
   $display("  age limits 256/512: %0d, 0/0: %0d, 1/1: %0d, 4095/4095: %0d clocks", worst_reset,
            worst_short, worst_one, worst_none);
+
+  // A limit must not lengthen the worst wait beyond that with no limit. The
+  // margin of a quarter covers the spread that the schedule alone gives.
+  begin_test("Age limits bound the worst wait");
+  if (worst_reset * 4 > worst_none * 5) fail("reset age limits lengthen the worst wait");
+  if (worst_short * 4 > worst_none * 5) fail("age limits of 0 lengthen the worst wait");
+  if (worst_one * 4 > worst_none * 5) fail("age limits of 1 lengthen the worst wait");
+  end_test("Age limits bound the worst wait");
 endtask
 
 // =============================================================================

@@ -102,9 +102,9 @@ Before a write line is admitted, ``map_arb`` drives its burst-0 address on
 ``wr_lookup_o`` with ``wr_lookup_valid_o``. ``pdc_sched`` compares it in the
 same clock with every valid write entry on rank, bank group, bank, row and the
 column bits above the burst index, and returns ``wr_lookup_hit_o``. A write
-whose WRITE was chosen in the previous clock no longer matches. A hit
-holds the line and marks every matching entry urgent for as long as the lookup
-is presented. ``map_arb`` also compares the line against the write line it is
+whose WRITE was chosen in the previous clock no longer matches. A hit holds
+the line and marks every matching entry urgent for as long as the lookup is
+presented. ``map_arb`` also compares the line against the write line it is
 splitting, which the scheduler cannot yet see.
 
 3.3 sched to timing and dfi
@@ -176,12 +176,12 @@ rank and every row command of the scheduler. When the two CAS phases differ,
 it also holds every WRITE, which would share its phase.
 
 ``rank_idle_o`` is set for a rank with no valid entry in either queue.
-``queues_empty_o`` is low from the second
-clock after the clock in which a burst is written into a queue through the
-third clock after the clock of its CAS (its final CAS, not a merge READ). A merge slot holds it low from
-the third clock after the merge READ that took the free slot through the
-clock after its ``merge_free`` pulse. Both flags are registered and are set
-after reset.
+``queues_empty_o`` is low from the second clock after the clock in which a
+burst is written into a queue through the third clock after the clock of its
+CAS (its final CAS, not a merge READ). A merge slot holds it low from the
+third clock after the merge READ that took the free slot through the clock
+after its ``merge_free`` pulse. Both flags are registered and are set after
+reset.
 
 3.6 sched, dfi and datapath for reads
 -------------------------------------
@@ -323,10 +323,9 @@ clocks. It leaves out every bank that was sent a command two clocks before,
 and stage 2 drops every candidate whose bank was sent a command in the
 previous clock. A rank-wide command counts for every bank of its rank. The
 ACT-only candidate is offered only when its bank was sent no command in the
-two clocks before it. The row choice leaves out no bank for the CAS choice of
-the same clock. Instead, a row winner whose bank has a CAS candidate is
-dropped for the clock, so the CAS and the row command go to different
-banks.
+two clocks before it. The row choice does not wait for the CAS choice of the
+same clock. A row winner whose bank has a CAS candidate is dropped for the
+clock instead, so the CAS and the row command go to different banks.
 
 Candidates rank by class: the real-time read and the write it depends on,
 entries past their age limit, row hits, then age. Stage 2 prefers a CAS to a
@@ -342,7 +341,8 @@ clock 4.
 A bank is reserved by the oldest real-time read that needs it, which also
 takes the bank from an age holder, or otherwise by an age-expired entry. In
 every clock each queue offers its oldest expired entry whose bank is not
-reserved. A rank holds at most one age reservation at a time, and when an
+reserved, and the offer is registered, so a grant comes one clock after it.
+A rank holds at most one age reservation at a time, and when an
 expired read and an expired write could both take one rank in the same clock,
 the two queues take turns. The reservation lasts until the holder's CAS has
 issued.

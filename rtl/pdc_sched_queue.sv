@@ -182,17 +182,31 @@ module pdc_sched_queue
   vec_t                                            leaving;
 
   // The lowest free entry is found from the next valid bits and registered,
-  // so the entry written in a clock is known from its start
-  vec_t                                            valid_next;
-  vec_t                                            free_pick_d;
-  vec_t                                            free_pick_q;
+  // so the entry written in a clock is known from its start. The search runs
+  // in blocks of eight, because a synthesis tool shares the prefixes of one
+  // flat search into a chain as long as the queue.
+  localparam int unsigned Block = 8;
+  localparam int unsigned Blocks = (QUEUE_DEPTH + Block - 1) / Block;
+
+  vec_t              valid_next;
+  vec_t              free_pick_d;
+  vec_t              free_pick_q;
+  logic [Blocks-1:0] block_full;
 
   always_comb begin
     valid_next = (valid_q & ~leaving) | (alloc_onehot & {QUEUE_DEPTH{alloc_i}});
+    for (int unsigned b = 0; b < Blocks; b++) begin
+      vec_t in_block;
+      for (int unsigned j = 0; j < QUEUE_DEPTH; j++) in_block[j] = (j / Block == b);
+      block_full[b] = &(valid_next | ~in_block);
+    end
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      vec_t below;
-      for (int unsigned j = 0; j < QUEUE_DEPTH; j++) below[j] = (j < i);
-      free_pick_d[i] = !valid_next[i] && (&(valid_next | ~below));
+      vec_t              below;
+      logic [Blocks-1:0] blocks_below;
+      for (int unsigned j = 0; j < QUEUE_DEPTH; j++) below[j] = (j < i) && (j / Block == i / Block);
+      for (int unsigned b = 0; b < Blocks; b++) blocks_below[b] = (b < i / Block);
+      free_pick_d[i] = !valid_next[i] && (&(valid_next | ~below)) &&
+          (&(block_full | ~blocks_below));
     end
   end
 

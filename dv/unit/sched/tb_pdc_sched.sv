@@ -491,7 +491,7 @@ module tb_pdc_sched;
     end
     if (merge_free) begin
       void'(free_events.pop_front());
-      slot_state[merge_free_slot] = SLOT_FREE;
+      slot_state[merge_free_slot]    = SLOT_FREE;
       slot_freed_at[merge_free_slot] = cyc;
     end
   endtask
@@ -980,13 +980,13 @@ module tb_pdc_sched;
       last_ref[r]      = Never;
     end
     for (int s = 0; s < MergeSlotsMax; s++) begin
-      slot_state[s] = SLOT_FREE;
-      slot_owner[s] = -1;
+      slot_state[s]    = SLOT_FREE;
+      slot_owner[s]    = -1;
       slot_taken_at[s] = Never;
       slot_freed_at[s] = Never;
     end
-    displacements = 0;
-    max_latency   = 0;
+    displacements  = 0;
+    max_latency    = 0;
     be_max_latency = 0;
     clocks(3);
     @(negedge clk);

@@ -584,7 +584,7 @@ endtask
 // Both queues stay full with reads and writes spread over four rows of every
 // bank. The worst wait from queue write to CAS is returned.
 task automatic heavy_load(int rd_limit, int wr_limit, int count, output longint worst);
-  int pushed;
+  int    pushed;
   string name;
   name = $sformatf("Heavy load, age limits %0d/%0d", rd_limit, wr_limit);
   begin_test(name);

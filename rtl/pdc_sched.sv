@@ -5,11 +5,11 @@
 module pdc_sched
   import pdc_pkg::*;
 #(
-    parameter int unsigned DQ_WIDTH     = 64,
-    parameter int unsigned DEVICE_WIDTH = 16,
-    parameter int unsigned RANKS        = 1,
-    parameter int unsigned QUEUE_DEPTH  = 32,
-    parameter int unsigned MERGE_SLOTS  = 4,
+    parameter int unsigned DQ_WIDTH          = 64,
+    parameter int unsigned DEVICE_WIDTH      = 16,
+    parameter int unsigned RANKS             = 1,
+    parameter int unsigned QUEUE_DEPTH       = 32,
+    parameter int unsigned MERGE_SLOTS       = 4,
     // With an expired read waiting, write mode ends after WRITE_BURST_LIMIT
     // WRITEs, or after TURN_CLOCKS clocks when the writes cannot issue. The
     // read turn that follows is bounded the same way.
@@ -76,57 +76,62 @@ module pdc_sched
   // Nets
   // ===========================================================================
 
-  issue_t                                             issue;
-  issue_t                                             prev_q;
-  logic                                               write_mode;
-  logic                                               wr_phase_q;
-  logic        [     RanksMax-1:0]                    rank_stop;
+  issue_t                                           issue;
+  issue_t                                           issue_q;
+  issue_t                                           issue2_q;
+  logic        [      BankIds-1:0]                  touched;
+  logic                                             write_mode;
+  logic                                             wr_phase_q;
+  logic        [     RanksMax-1:0]                  rank_stop;
 
   // Queues
-  logic        [  QUEUE_DEPTH-1:0]                    rd_valid;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_valid;
-  logic        [  QUEUE_DEPTH-1:0][  BankIdWidth-1:0] rd_bank;
-  logic        [  QUEUE_DEPTH-1:0][  BankIdWidth-1:0] wr_bank;
-  logic        [  QUEUE_DEPTH-1:0][    RankWidth-1:0] rd_rank;
-  logic        [  QUEUE_DEPTH-1:0][    RankWidth-1:0] wr_rank;
-  logic        [  QUEUE_DEPTH-1:0]                    rd_hit_ready;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_hit_ready;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_hit_merge;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_merge_need;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_top;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_key_match;
-  logic        [  QUEUE_DEPTH-1:0]                    wr_lookup_match;
+  logic        [  QUEUE_DEPTH-1:0]                  rd_valid;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_valid;
+  logic        [  QUEUE_DEPTH-1:0][BankIdWidth-1:0] rd_bank;
+  logic        [  QUEUE_DEPTH-1:0][BankIdWidth-1:0] wr_bank;
+  logic        [  QUEUE_DEPTH-1:0][  RankWidth-1:0] rd_rank;
+  logic        [  QUEUE_DEPTH-1:0][  RankWidth-1:0] wr_rank;
+  logic        [  QUEUE_DEPTH-1:0]                  rd_hit_ready;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_hit_ready;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_hit_merge;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_merge_need;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_top;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_key_match;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_lookup_match;
   // Read by assertions only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                               rd_full;
-  logic                                               wr_full;
-  logic        [      BankIds-1:0]                    bank_open;
+  logic                                             rd_full;
+  logic                                             wr_full;
+  logic        [      BankIds-1:0]                  bank_open;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                               rt_eligible;
-  logic                                               rd_expired;
-  logic                                               wr_hold;
-  hold_req_t                                          rt_req;
-  hold_req_t                                          rd_exp_req;
-  hold_req_t                                          wr_exp_req;
-  cand_t       [       Groups-1:0]                    rd_cas;
-  cand_t       [       Groups-1:0]                    wr_cas;
-  cand_t       [       Groups-1:0]                    rd_row;
-  cand_t       [       Groups-1:0]                    wr_row;
+  logic                                             rt_eligible;
+  logic                                             rd_expired;
+  logic                                             wr_hold;
+  logic                                             wr_expired;
+  hold_req_t                                        rt_req;
+  hold_req_t                                        rd_exp_req;
+  hold_req_t                                        wr_exp_req;
+  cand_t       [       Groups-1:0]                  rd_cas;
+  cand_t       [       Groups-1:0]                  wr_cas;
+  cand_t       [       Groups-1:0]                  rd_row;
+  cand_t       [       Groups-1:0]                  wr_row;
 
   // Bank table
-  holder_t     [      BankIds-1:0]                    holder;
-  logic        [      BankIds-1:0]                    need_rd;
-  logic        [      BankIds-1:0]                    need_wr;
-  logic        [      BankIds-1:0]                    hit_rd;
-  logic        [      BankIds-1:0]                    hit_wr;
-  logic        [      BankIds-1:0]                    hit_merge;
+  holder_t     [      BankIds-1:0]                  holder;
+  logic        [      BankIds-1:0]                  need_rd;
+  logic        [      BankIds-1:0]                  need_wr;
+  logic        [      BankIds-1:0]                  hit_rd;
+  logic        [      BankIds-1:0]                  hit_wr;
+  logic        [      BankIds-1:0]                  hit_merge;
+  logic        [      BankIds-1:0]                  run_done;
 
   // Merge slots
-  slot_state_e [MergeSlotsMax-1:0]                    slot_state;
-  logic        [MergeSlotsMax-1:0][QueueIdxWidth-1:0] slot_owner;
-  logic        [MergeSlotsMax-1:0]                    slot_free;
-  logic        [MergeSlotsMax-1:0]                    slot_displace;
-  logic                                               slots_idle;
+  slot_state_e [MergeSlotsMax-1:0]                  slot_state;
+  logic        [MergeSlotsMax-1:0]                  slot_free;
+  logic        [MergeSlotsMax-1:0]                  slot_base_free;
+  logic        [MergeSlotsMax-1:0]                  slot_base_displace;
+  logic        [MergeSlotsMax-1:0]                  slot_displace;
+  logic                                             slots_idle;
 
   // ===========================================================================
   // Phases and rank stops
@@ -153,12 +158,13 @@ module pdc_sched
   // it to stage 2 as an ACT-only candidate and writes it into its queue with
   // its dependency and row-hit bit settled.
   typedef struct packed {
-    logic       valid;
-    queue_req_t req;
-    logic       closed;
-    logic       held;
-    logic       need_rd;
-    logic       need_wr;
+    logic               valid;
+    queue_req_t         req;
+    logic               closed;
+    logic               held;
+    logic               need_rd;
+    logic               need_wr;
+    logic [BankIds-1:0] bank_hot;
   } new_entry_t;
 
   new_entry_t                     new_d;
@@ -184,10 +190,16 @@ module pdc_sched
     new_d         = '0;
     new_d.valid   = qreq_valid_i;
     new_d.req     = qreq_i;
-    new_d.closed  = req_closed;
+    new_d.closed  = req_closed && !touched[bank_index(qreq_i.addr)];
     new_d.held    = req_held;
     new_d.need_rd = req_need_rd;
     new_d.need_wr = req_need_wr;
+    // One-hot bank, limited to the banks of the build
+    for (int unsigned b = 0; b < BankIds; b++) begin
+      new_d.bank_hot[b] = (bank_index(qreq_i.addr) == BankIdWidth'(b)) &&
+          ((b >> (BgWidth + BankWidth)) < RANKS) &&
+          (((b >> BankWidth) & ((1 << BgWidth) - 1)) < (1 << bg_bits(DEVICE_WIDTH)));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -213,33 +225,33 @@ module pdc_sched
     new_row_cand.tag   = new_q.req.tag;
   end
 
-  // Row-hit bit, taking this clock's row command over the bank table
+  // Row-hit bit, taking the registered row command over the bank table
   always_comb begin
     alloc_open = new_open;
     alloc_hit  = new_open && (new_row == new_q.req.addr.row);
-    if (issue.row_valid && (issue.row_op == CMD_ACT) && (issue.row_bank == new_bank)) begin
+    if (issue_q.row_valid && (issue_q.row_op == CMD_ACT) && (issue_q.row_bank == new_bank)) begin
       alloc_open = 1'b1;
-      alloc_hit  = (issue.row_addr == new_q.req.addr.row);
-    end else if (issue.row_valid &&
-                 (((issue.row_op == CMD_PRE) && (issue.row_bank == new_bank)) ||
+      alloc_hit  = (issue_q.row_addr == new_q.req.addr.row);
+    end else if (issue_q.row_valid &&
+                 (((issue_q.row_op == CMD_PRE) && (issue_q.row_bank == new_bank)) ||
                   (closes_rank(
-            issue.row_op
-        ) && (issue.row_rank == new_q.req.addr.rank)))) begin
+            issue_q.row_op
+        ) && (issue_q.row_rank == new_q.req.addr.rank)))) begin
       alloc_open = 1'b0;
       alloc_hit  = 1'b0;
     end
   end
 
-  // Dependency on a queued write, ignoring the write that issues now
+  // Dependency on a queued write, ignoring the write that leaves now
   always_comb begin
     dep_match = wr_key_match;
-    if (issue.cas_valid && issue.cas_write_queue && !issue.cas_merge_read) begin
-      dep_match[issue.cas_index[EntryBits-1:0]] = 1'b0;
+    if (issue_q.cas_valid && issue_q.cas_write_queue && !issue_q.cas_merge_read) begin
+      dep_match[issue_q.cas_index[EntryBits-1:0]] = 1'b0;
     end
     alloc_dep       = |dep_match;
     alloc_dep_index = '0;
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      if (dep_match[e]) alloc_dep_index |= QueueIdxWidth'(e);
+      alloc_dep_index |= QueueIdxWidth'(e) & {QueueIdxWidth{dep_match[e]}};
     end
   end
 
@@ -286,18 +298,20 @@ module pdc_sched
       .lookup_valid_i    (1'b0),
       .lookup_i          (wr_lookup_i),
       .lookup_match_o    (),
-      .issue_i           (issue),
+      .issue_i           (issue_q),
       .holder_i          (holder),
       .need_rd_i         (need_rd),
       .need_wr_i         (need_wr),
       .hit_rd_i          (hit_rd),
       .hit_wr_i          (hit_wr),
       .hit_merge_i       (hit_merge),
+      .run_done_i        (run_done),
       .slot_state_i      (slot_state),
-      .slot_free_i       (|slot_free),
-      .slot_displace_i   (|slot_displace),
+      .slot_free_i       (|slot_base_free),
+      .slot_displace_i   (|slot_base_displace),
       .legal_next_i      (legal_next_i),
       .rank_stop_i       (rank_stop),
+      .touched_i         (touched),
       .valid_o           (rd_valid),
       .bank_o            (rd_bank),
       .rank_o            (rd_rank),
@@ -342,18 +356,20 @@ module pdc_sched
       .lookup_valid_i    (wr_lookup_valid_i),
       .lookup_i          (wr_lookup_i),
       .lookup_match_o    (wr_lookup_match),
-      .issue_i           (issue),
+      .issue_i           (issue_q),
       .holder_i          (holder),
       .need_rd_i         (need_rd),
       .need_wr_i         (need_wr),
       .hit_rd_i          (hit_rd),
       .hit_wr_i          (hit_wr),
       .hit_merge_i       (hit_merge),
+      .run_done_i        (run_done),
       .slot_state_i      (slot_state),
-      .slot_free_i       (|slot_free),
-      .slot_displace_i   (|slot_displace),
+      .slot_free_i       (|slot_base_free),
+      .slot_displace_i   (|slot_base_displace),
       .legal_next_i      (legal_next_i),
       .rank_stop_i       (rank_stop),
+      .touched_i         (touched),
       .valid_o           (wr_valid),
       .bank_o            (wr_bank),
       .rank_o            (wr_rank),
@@ -362,7 +378,7 @@ module pdc_sched
       .merge_need_o      (wr_merge_need),
       .top_o             (wr_top),
       .rt_eligible_o     (),
-      .expired_eligible_o(),
+      .expired_eligible_o(wr_expired),
       .hold_o            (wr_hold),
       .rt_req_o          (),
       .exp_req_o         (wr_exp_req),
@@ -382,7 +398,7 @@ module pdc_sched
   ) u_banks (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .issue_i        (issue),
+      .issue_i        (issue_q),
       .rt_req_i       (rt_req),
       .rd_exp_req_i   (rd_exp_req),
       .wr_exp_req_i   (wr_exp_req),
@@ -408,7 +424,8 @@ module pdc_sched
       .need_wr_o      (need_wr),
       .hit_rd_o       (hit_rd),
       .hit_wr_o       (hit_wr),
-      .hit_merge_o    (hit_merge)
+      .hit_merge_o    (hit_merge),
+      .run_done_o     (run_done)
   );
 
   // ===========================================================================
@@ -421,14 +438,15 @@ module pdc_sched
   ) u_merge (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .issue_i            (issue),
+      .issue_i            (issue_q),
       .merge_filled_i     (merge_filled_i),
       .merge_filled_slot_i(merge_filled_slot_i),
       .merge_free_i       (merge_free_i),
       .merge_free_slot_i  (merge_free_slot_i),
       .wr_top_i           (wr_top),
       .state_o            (slot_state),
-      .owner_o            (slot_owner),
+      .base_free_o        (slot_base_free),
+      .base_displace_o    (slot_base_displace),
       .free_o             (slot_free),
       .displace_o         (slot_displace),
       .all_free_o         (slots_idle)
@@ -448,12 +466,13 @@ module pdc_sched
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
-      .issue_i      (issue),
+      .issue_i      (issue_q),
       .rq_count_i   (rq_count_q),
       .wq_count_i   (wq_count_q),
       .rt_eligible_i(rt_eligible),
       .rd_expired_i (rd_expired),
       .wr_hold_i    (wr_hold),
+      .wr_expired_i (wr_expired),
       .write_mode_o (write_mode)
   );
 
@@ -466,6 +485,7 @@ module pdc_sched
 
   pdc_sched_stage2 #(
       .GROUPS     (Groups),
+      .BANK_GROUPS(1 << bg_bits(DEVICE_WIDTH)),
       .MERGE_SLOTS(MERGE_SLOTS)
   ) u_stage2 (
       .clk_i            (clk_i),
@@ -478,7 +498,9 @@ module pdc_sched
       .rd_row_i         (rd_row),
       .wr_row_i         (wr_row),
       .new_row_i        (new_row_cand),
-      .prev_i           (prev_q),
+      .new_bank_hot_i   (new_q.bank_hot),
+      .prev_i           (issue_q),
+      .prev2_i          (issue2_q),
       .last_bg_valid_i  (last_bg_valid_q),
       .last_bg_i        (last_bg_q),
       .legal_now_i      (legal_now_i),
@@ -486,23 +508,25 @@ module pdc_sched
       .rd_fifo_ready_i  (rd_fifo_ready_i),
       .maint_cmd_valid_i(maint_cmd_valid_i),
       .maint_cmd_i      (maint_cmd_i),
-      .slot_state_i     (slot_state),
-      .slot_owner_i     (slot_owner),
       .slot_free_i      (slot_free),
       .slot_displace_i  (slot_displace),
       .row_cmd_o        (row_cmd_o),
       .cas_cmd_o        (cas_cmd_o),
       .maint_cmd_ready_o(maint_cmd_ready_o),
-      .issue_o          (issue)
+      .issue_o          (issue),
+      .touched_o        (touched)
   );
 
+  // Every table follows the registered choice, one clock after stage 2
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prev_q          <= '0;
+      issue_q         <= '0;
+      issue2_q        <= '0;
       last_bg_valid_q <= 1'b0;
       last_bg_q       <= '0;
     end else begin
-      prev_q <= issue;
+      issue_q  <= issue;
+      issue2_q <= issue_q;
       if (issue.cas_valid) begin
         last_bg_valid_q <= 1'b1;
         last_bg_q       <= cas_cmd_o.bg;
@@ -517,8 +541,8 @@ module pdc_sched
   logic read_issued;
   logic write_issued;
 
-  assign read_issued  = issue.cas_valid && !issue.cas_write_queue;
-  assign write_issued = issue.cas_valid && issue.cas_write_queue && !issue.cas_merge_read;
+  assign read_issued  = issue_q.cas_valid && !issue_q.cas_write_queue;
+  assign write_issued = issue_q.cas_valid && issue_q.cas_write_queue && !issue_q.cas_merge_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -548,30 +572,39 @@ module pdc_sched
 
   logic [RanksMax-1:0] rank_idle_d;
   logic                queues_empty_d;
+  logic                entries_valid;
+  logic                entries_valid_q;
 
   always_comb begin
-    rank_idle_d = '1;
-    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      if (rd_valid[e]) rank_idle_d[rd_rank[e]] = 1'b0;
-      if (wr_valid[e]) rank_idle_d[wr_rank[e]] = 1'b0;
-    end
-    if (new_q.valid) rank_idle_d[new_q.req.addr.rank] = 1'b0;
-
-    queues_empty_d = !(|rd_valid) && !(|wr_valid) && !new_q.valid && slots_idle;
-    for (int unsigned g = 0; g < Groups; g++) begin
-      if (rd_cas[g].valid || wr_cas[g].valid || rd_row[g].valid || wr_row[g].valid) begin
-        queues_empty_d = 1'b0;
+    for (int unsigned r = 0; r < RanksMax; r++) begin
+      logic [QUEUE_DEPTH-1:0] rd_here;
+      logic [QUEUE_DEPTH-1:0] wr_here;
+      for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+        rd_here[e] = rd_valid[e] && (rd_rank[e] == RankWidth'(r));
+        wr_here[e] = wr_valid[e] && (wr_rank[e] == RankWidth'(r));
       end
+      rank_idle_d[r] = !(|rd_here) && !(|wr_here) &&
+          !(new_q.valid && (new_q.req.addr.rank == RankWidth'(r)));
     end
+  end
+
+  // Stage-1 registers hold only entries that were valid in the previous clock
+  assign entries_valid = |rd_valid || |wr_valid;
+
+  always_comb begin
+    queues_empty_d = !(|rd_valid) && !(|wr_valid) && !new_q.valid && slots_idle;
+    if (entries_valid_q) queues_empty_d = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rank_idle_o    <= '1;
-      queues_empty_o <= 1'b1;
+      entries_valid_q <= 1'b0;
+      rank_idle_o     <= '1;
+      queues_empty_o  <= 1'b1;
     end else begin
-      rank_idle_o    <= rank_idle_d;
-      queues_empty_o <= queues_empty_d;
+      entries_valid_q <= entries_valid;
+      rank_idle_o     <= rank_idle_d;
+      queues_empty_o  <= queues_empty_d;
     end
   end
 
@@ -599,5 +632,11 @@ module pdc_sched
              new_q.valid && row_cmd_o.valid && (row_cmd_o.op == CMD_ACT) && (bank_index(
              new_q.req.addr) == {row_cmd_o.rank, row_cmd_o.bg, row_cmd_o.bank}))
   `PDC_COVER(WriteModeEntered, write_mode)
+  `PDC_COVER(MergeSlotTaken, issue.cas_valid && issue.cas_displace)
+  `PDC_COVER(RefreshInWriteDrain, |rank_block_i && write_mode && (wq_count_q != '0))
+  `PDC_COVER(
+      BankGroupAlternation, cas_cmd_o.valid && !$past(cas_cmd_o.valid) && $past(cas_cmd_o.valid, 2)
+      && (cas_cmd_o.rank == $past(cas_cmd_o.rank, 2)) && (cas_cmd_o.bg != $past(cas_cmd_o.bg, 2)
+      ) && ((5'd4 + 5'(cas_cmd_o.phase) - 5'($past(cas_cmd_o.phase, 2))) == 5'(cfg_i.ccd_s)))
 
 endmodule

@@ -25,20 +25,22 @@ module pdc_sched_merge
     input logic [QUEUE_DEPTH-1:0] wr_top_i,
 
     // Slot view
-    output slot_state_e [MergeSlotsMax-1:0]                    state_o,
-    output logic        [MergeSlotsMax-1:0][QueueIdxWidth-1:0] owner_o,
-    output logic        [MergeSlotsMax-1:0]                    free_o,
-    output logic        [MergeSlotsMax-1:0]                    displace_o,
-    output logic                                               all_free_o
+    output slot_state_e [MergeSlotsMax-1:0] state_o,
+    output logic        [MergeSlotsMax-1:0] base_free_o,
+    output logic        [MergeSlotsMax-1:0] base_displace_o,
+    output logic        [MergeSlotsMax-1:0] free_o,
+    output logic        [MergeSlotsMax-1:0] displace_o,
+    output logic                            all_free_o
 );
 
   `include "pdc_assert.svh"
 
-  slot_state_e [MergeSlotsMax-1:0]                    state_q;
+slot_state_e [MergeSlotsMax-1:0] state_q;
   // Queue indices are QueueIdxWidth wide for every depth
   localparam int unsigned EntryBits = $clog2(QUEUE_DEPTH);
 
-  logic        [MergeSlotsMax-1:0][QueueIdxWidth-1:0] owner_q;
+  logic [MergeSlotsMax-1:0][QueueIdxWidth-1:0] owner_q;
+  logic [MergeSlotsMax-1:0]                    owner_top_q;
 
   for (genvar s = 0; s < MergeSlotsMax; s++) begin : g_slot
     if (s < MERGE_SLOTS) begin : g_used
@@ -70,8 +72,25 @@ module pdc_sched_merge
         end
       end
 
-      assign free_o[s]     = (state_q[s] == SLOT_FREE);
-      assign displace_o[s] = (state_q[s] == SLOT_FILLED) && !wr_top_i[owner_q[s][EntryBits-1:0]];
+      assign state_o[s] = state_q[s];
+
+      // The owner's class is registered, so a slot can be taken from an owner
+      // that joined the top class one clock before. The owner then repeats its
+      // merge READ, which costs time only.
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          owner_top_q[s] <= 1'b0;
+        end else begin
+          owner_top_q[s] <= wr_top_i[owner_q[s][EntryBits-1:0]];
+        end
+      end
+
+      // Stage 1 reads the registered state, and stage 2 also sees the
+      // command registered in this clock
+      assign base_free_o[s]     = (state_q[s] == SLOT_FREE);
+      assign base_displace_o[s] = (state_q[s] == SLOT_FILLED) && !owner_top_q[s];
+      assign free_o[s]          = base_free_o[s] && !read_here;
+      assign displace_o[s]      = base_displace_o[s] && !read_here && !write_here;
 
       `PDC_ASSERT(ReadIntoFreeOrFilled,
                   read_here |-> ((state_q[s] == SLOT_FREE) || (state_q[s] == SLOT_FILLED)))
@@ -79,15 +98,16 @@ module pdc_sched_merge
       `PDC_ASSERT(FilledWhileReading, filled_here |-> (state_q[s] == SLOT_READING))
       `PDC_ASSERT(FreedWhileWriting, free_here |-> (state_q[s] == SLOT_WRITING))
     end else begin : g_unused
-      assign state_q[s]    = SLOT_FREE;
-      assign owner_q[s]    = '0;
-      assign free_o[s]     = 1'b0;
-      assign displace_o[s] = 1'b0;
+      assign state_q[s]         = SLOT_FREE;
+      assign owner_q[s]         = '0;
+      assign owner_top_q[s]     = 1'b0;
+      assign state_o[s]         = SLOT_FREE;
+      assign base_free_o[s]     = 1'b0;
+      assign base_displace_o[s] = 1'b0;
+      assign free_o[s]          = 1'b0;
+      assign displace_o[s]      = 1'b0;
     end
   end
-
-  assign state_o = state_q;
-  assign owner_o = owner_q;
 
   always_comb begin
     all_free_o = 1'b1;

@@ -56,6 +56,7 @@ module pdc_sched_queue
     input logic    [BankIds-1:0] hit_rd_i,
     input logic    [BankIds-1:0] hit_wr_i,
     input logic    [BankIds-1:0] hit_merge_i,
+    input logic    [BankIds-1:0] run_done_i,
 
     // Merge slots
     input slot_state_e [MergeSlotsMax-1:0] slot_state_i,
@@ -67,6 +68,7 @@ module pdc_sched_queue
     input legal_t                legal_next_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   [RanksMax-1:0] rank_stop_i,
+    input logic   [ BankIds-1:0] touched_i,
 
     // Entry view
     output logic [QUEUE_DEPTH-1:0]                  valid_o,
@@ -124,11 +126,13 @@ module pdc_sched_queue
     return win;
   endfunction
 
+  // Index of a one-hot vector, each bit an OR over the entries that set it
   function automatic logic [QueueIdxWidth-1:0] encode(input vec_t onehot);
     logic [QueueIdxWidth-1:0] index;
-    index = '0;
-    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      if (onehot[i]) index |= QueueIdxWidth'(i);
+    for (int unsigned k = 0; k < QueueIdxWidth; k++) begin
+      vec_t sets;
+      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) sets[i] = ((i >> k) & 1) != 0;
+      index[k] = |(onehot & sets);
     end
     return index;
   endfunction
@@ -142,6 +146,7 @@ module pdc_sched_queue
   vec_t                                            open_q;
   vec_t                                            hit_q;
   logic       [QUEUE_DEPTH-1:0][     AgeWidth-1:0] age_q;
+  vec_t                                            expired_q;
   matrix_t                                         older_q;
 
   // Reads: the write this entry waits for
@@ -167,15 +172,53 @@ module pdc_sched_queue
   vec_t                                            hit_rd_q;
   vec_t                                            hit_wr_q;
   vec_t                                            hit_merge_q;
+  vec_t                                            run_done_q;
 
   // ===========================================================================
   // Allocation
   // ===========================================================================
 
   vec_t                                            alloc_onehot;
+  vec_t                                            leaving;
 
-  // Lowest free entry
-  assign alloc_onehot = ~valid_q & (valid_q + 1'b1);
+  // The lowest free entry is found from the next valid bits and registered,
+  // so the entry written in a clock is known from its start. The search runs
+  // in blocks of eight, because a synthesis tool shares the prefixes of one
+  // flat search into a chain as long as the queue.
+  localparam int unsigned Block = 8;
+  localparam int unsigned Blocks = (QUEUE_DEPTH + Block - 1) / Block;
+
+  vec_t              valid_next;
+  vec_t              free_pick_d;
+  vec_t              free_pick_q;
+  logic [Blocks-1:0] block_full;
+
+  always_comb begin
+    valid_next = (valid_q & ~leaving) | (alloc_onehot & {QUEUE_DEPTH{alloc_i}});
+    for (int unsigned b = 0; b < Blocks; b++) begin
+      vec_t in_block;
+      for (int unsigned j = 0; j < QUEUE_DEPTH; j++) in_block[j] = (j / Block == b);
+      block_full[b] = &(valid_next | ~in_block);
+    end
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      vec_t              below;
+      logic [Blocks-1:0] blocks_below;
+      for (int unsigned j = 0; j < QUEUE_DEPTH; j++) below[j] = (j < i) && (j / Block == i / Block);
+      for (int unsigned b = 0; b < Blocks; b++) blocks_below[b] = (b < i / Block);
+      free_pick_d[i] = !valid_next[i] && (&(valid_next | ~below)) &&
+          (&(block_full | ~blocks_below));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_pick_q <= vec_t'(1);
+    end else begin
+      free_pick_q <= free_pick_d;
+    end
+  end
+
+  assign alloc_onehot = free_pick_q;
 
   assign full_o       = &valid_q;
 
@@ -184,9 +227,7 @@ module pdc_sched_queue
   // ===========================================================================
 
   logic    [QUEUE_DEPTH-1:0][BankIdWidth-1:0] bank_id;
-  logic    [QUEUE_DEPTH-1:0][BankIdWidth-1:0] next_bank_id;
   logic                                       rd_phase;
-  vec_t                                       expired;
   vec_t                                       rt_class;
   vec_t                                       need_merge;
   vec_t                                       write_ok;
@@ -208,7 +249,7 @@ module pdc_sched_queue
 
   always_comb begin
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      logic rank_ok;
+      logic unblocked;
       logic slot_filled;
       logic slot_ok;
       logic mode_row_ok;
@@ -219,9 +260,7 @@ module pdc_sched_queue
       logic wr_legal;
 
       bank_id[e]         = bank_index(req_q[e].addr);
-      next_bank_id[e]    = (alloc_i && alloc_onehot[e]) ? bank_index(alloc_req_i.addr) : bank_id[e];
-      expired[e]         = (age_q[e] == '0);
-      rank_ok            = !rank_stop_i[req_q[e].addr.rank];
+      unblocked          = !rank_stop_i[req_q[e].addr.rank] && !touched_i[bank_id[e]];
 
       // Legality in the next clock
       rd_legal           = legal_next_i.rd[bank_id[e]][rd_phase];
@@ -239,12 +278,12 @@ module pdc_sched_queue
 
       // CAS readiness
       if (WRITE) begin
-        cas_ready[e] = valid_q[e] && hit_q[e] && !reserved_q[e] && rank_ok &&
+        cas_ready[e] = valid_q[e] && hit_q[e] && !(reserved_q[e] && run_done_q[e]) && unblocked &&
             ((write_mode_i && write_ok[e] && wr_legal) ||
              (merge_read_need[e] && slot_ok && rd_legal));
       end else begin
-        cas_ready[e] = valid_q[e] && hit_q[e] && !dep_q[e] && !reserved_q[e] && rank_ok &&
-            !write_mode_i && rd_legal;
+        cas_ready[e] = valid_q[e] && hit_q[e] && !dep_q[e] && !(reserved_q[e] && run_done_q[e]) &&
+            unblocked && !write_mode_i && rd_legal;
       end
 
       // Row commands prepare banks for the other mode only where the current
@@ -254,8 +293,9 @@ module pdc_sched_queue
       end else begin
         mode_row_ok = !write_mode_i || privileged_q[e] || !need_wr_q[e];
       end
-      pre_ok = privileged_q[e] || !(hit_merge_q[e] || (write_mode_i ? hit_wr_q[e] : hit_rd_q[e]));
-      row_ready[e] = valid_q[e] && !hit_q[e] && !reserved_q[e] && rank_ok && mode_row_ok &&
+      pre_ok = (privileged_q[e] && run_done_q[e]) ||
+          !(hit_merge_q[e] || (write_mode_i ? hit_wr_q[e] : hit_rd_q[e]));
+      row_ready[e] = valid_q[e] && !hit_q[e] && !reserved_q[e] && unblocked && mode_row_ok &&
           (open_q[e] ? (pre_ok && pre_legal) : act_legal);
     end
   end
@@ -266,9 +306,9 @@ module pdc_sched_queue
       vec_t same_top;
       vec_t same_expired;
       same_top = ~(top ^{QUEUE_DEPTH{top[i]}});
-      same_expired = ~(expired ^{QUEUE_DEPTH{expired[i]}});
+      same_expired = ~(expired_q ^{QUEUE_DEPTH{expired_q[i]}});
       beats[i] = ({QUEUE_DEPTH{top[i]}} & ~top) |
-          (same_top & (({QUEUE_DEPTH{expired[i]}} & ~expired) | (same_expired & older_q[i])));
+          (same_top & (({QUEUE_DEPTH{expired_q[i]}} & ~expired_q) | (same_expired & older_q[i])));
     end
   end
 
@@ -301,11 +341,11 @@ module pdc_sched_queue
 
   if (WRITE) begin : g_write_flags
     assign rt_eligible_o = 1'b0;
-    assign expired_eligible_o = |(valid_q & expired & ~reserved_q);
-    assign hold_o = |(valid_q & ~reserved_q & (urgent_q | lookup_q | rt_dep_q | expired));
+    assign expired_eligible_o = |(valid_q & expired_q & ~reserved_q);
+    assign hold_o = |(valid_q & ~reserved_q & (urgent_q | lookup_q | rt_dep_q | expired_q));
   end else begin : g_read_flags
     assign rt_eligible_o      = |(valid_q & ~dep_q & ~reserved_q & rt_class);
-    assign expired_eligible_o = |(valid_q & ~dep_q & expired & ~reserved_q);
+    assign expired_eligible_o = |(valid_q & ~dep_q & expired_q & ~reserved_q);
     assign hold_o             = 1'b0;
   end
 
@@ -313,30 +353,49 @@ module pdc_sched_queue
   // Reservation requests
   // ===========================================================================
 
-  vec_t rt_win;
-  vec_t exp_win;
-
-  assign exp_win = pick_first(valid_q & expired & ~held_q, older_q);
-  assign rt_win  = WRITE ? '0 : pick_first(valid_q & rt_class & ~rt_held_q, older_q);
+  // Requests are registered, so they leave out the entries and dependencies
+  // that the registered command removes in this clock. The bank table checks
+  // the next command when it grants.
+  vec_t      rt_win;
+  vec_t      exp_win;
+  vec_t      settled;
+  hold_req_t rt_req_d;
+  hold_req_t exp_req_d;
 
   always_comb begin
-    rt_req_o        = '0;
-    exp_req_o       = '0;
-    rt_req_o.valid  = |rt_win;
-    exp_req_o.valid = |exp_win;
-    rt_req_o.index  = encode(rt_win);
-    exp_req_o.index = encode(exp_win);
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      if (rt_win[e]) begin
-        rt_req_o.bank |= bank_id[e];
-        rt_req_o.dep_valid |= dep_q[e];
-        rt_req_o.dep_index |= dep_index_q[e];
-      end
-      if (exp_win[e]) begin
-        exp_req_o.bank |= bank_id[e];
-        exp_req_o.dep_valid |= dep_q[e];
-        exp_req_o.dep_index |= dep_index_q[e];
-      end
+      settled[e] = issue_i.cas_valid && issue_i.cas_write_queue && !issue_i.cas_merge_read &&
+          (issue_i.cas_index == dep_index_q[e]);
+    end
+  end
+
+  assign exp_win = pick_first(valid_q & ~leaving & expired_q & ~held_q, older_q);
+  assign rt_win  = WRITE ? '0 : pick_first(valid_q & ~leaving & rt_class & ~rt_held_q, older_q);
+
+  always_comb begin
+    rt_req_d        = '0;
+    exp_req_d       = '0;
+    rt_req_d.valid  = |rt_win;
+    exp_req_d.valid = |exp_win;
+    rt_req_d.index  = encode(rt_win);
+    exp_req_d.index = encode(exp_win);
+    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+      rt_req_d.bank |= bank_id[e] & {BankIdWidth{rt_win[e]}};
+      rt_req_d.dep_valid |= dep_q[e] & !settled[e] & rt_win[e];
+      rt_req_d.dep_index |= dep_index_q[e] & {QueueIdxWidth{rt_win[e]}};
+      exp_req_d.bank |= bank_id[e] & {BankIdWidth{exp_win[e]}};
+      exp_req_d.dep_valid |= dep_q[e] & !settled[e] & exp_win[e];
+      exp_req_d.dep_index |= dep_index_q[e] & {QueueIdxWidth{exp_win[e]}};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rt_req_o  <= '0;
+      exp_req_o <= '0;
+    end else begin
+      rt_req_o  <= rt_req_d;
+      exp_req_o <= exp_req_d;
     end
   end
 
@@ -358,7 +417,7 @@ module pdc_sched_queue
       cas_field[e].merge_read = WRITE && merge_read_need[e];
       cas_field[e].op         = (WRITE && !merge_read_need[e]) ? CMD_WR : CMD_RD;
       cas_field[e].top        = top[e];
-      cas_field[e].expired    = expired[e];
+      cas_field[e].expired    = expired_q[e];
       cas_field[e].addr       = req_q[e].addr;
       cas_field[e].tag        = req_q[e].tag;
       if (WRITE && need_merge[e] && slot_valid_q[e]) begin
@@ -380,17 +439,20 @@ module pdc_sched_queue
     end
   end
 
+  // One-hot AND-OR of the winner's fields, which also carries its valid bit
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
       vec_t cas_win;
       vec_t row_win;
 
-      cas_win             = pick_first(cas_ready & in_group[g], beats);
-      row_win             = pick_first(row_ready & in_group[g], beats);
-      cas_cand_d[g]       = cas_field[encode(cas_win)];
-      row_cand_d[g]       = row_field[encode(row_win)];
-      cas_cand_d[g].valid = |cas_win;
-      row_cand_d[g].valid = |row_win;
+      cas_win       = pick_first(cas_ready & in_group[g], beats);
+      row_win       = pick_first(row_ready & in_group[g], beats);
+      cas_cand_d[g] = '0;
+      row_cand_d[g] = '0;
+      for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+        cas_cand_d[g] |= cas_field[e] & cand_t'({$bits(cand_t) {cas_win[e]}});
+        row_cand_d[g] |= row_field[e] & cand_t'({$bits(cand_t) {row_win[e]}});
+      end
     end
   end
 
@@ -408,10 +470,13 @@ module pdc_sched_queue
   // Address compares
   // ===========================================================================
 
+  // An entry whose CAS is in the issue register has already left
   always_comb begin
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+      leaving[e] = issue_i.cas_valid && (issue_i.cas_write_queue == WRITE) &&
+          !issue_i.cas_merge_read && (issue_i.cas_index == QueueIdxWidth'(e));
       key_match_o[e] = valid_q[e] && (req_q[e].addr == key_i);
-      lookup_match_o[e] = lookup_valid_i && valid_q[e] &&
+      lookup_match_o[e] = lookup_valid_i && valid_q[e] && !leaving[e] &&
           same_line(req_q[e].addr, lookup_i, BurstBits);
     end
   end
@@ -439,6 +504,7 @@ module pdc_sched_queue
       open_q       <= '0;
       hit_q        <= '0;
       age_q        <= '0;
+      expired_q    <= '1;
       dep_q        <= '0;
       dep_index_q  <= '0;
       urgent_q     <= '0;
@@ -450,7 +516,10 @@ module pdc_sched_queue
       for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
 
         // Age
-        if (age_q[e] != '0) age_q[e] <= age_q[e] - 1'b1;
+        if (age_q[e] != '0) begin
+          age_q[e]     <= age_q[e] - 1'b1;
+          expired_q[e] <= (age_q[e] == AgeWidth'(1'b1));
+        end
 
         // Bank state
         if (row_act && (bank_id[e] == issue_i.row_bank)) begin
@@ -492,6 +561,7 @@ module pdc_sched_queue
           open_q[e]       <= alloc_open_i;
           hit_q[e]        <= alloc_hit_i;
           age_q[e]        <= WRITE ? cfg_i.wr_age_limit : cfg_i.rd_age_limit;
+          expired_q[e]    <= WRITE ? (cfg_i.wr_age_limit == '0) : (cfg_i.rd_age_limit == '0);
           dep_q[e]        <= !WRITE && alloc_dep_i;
           dep_index_q[e]  <= alloc_dep_index_i;
           urgent_q[e]     <= WRITE && alloc_urgent_i;
@@ -521,10 +591,22 @@ module pdc_sched_queue
   // Reservation and bank summaries per entry
   // ===========================================================================
 
-  vec_t held_d;
-  vec_t rt_held_d;
-  vec_t reserved_d;
-  vec_t privileged_d;
+  // The bank of the entry being written is looked up once, and the entry
+  // takes that answer instead of its own. A new entry is never the holder or
+  // the write a holder waits for, because both are valid entries.
+  vec_t                      held_d;
+  vec_t                      rt_held_d;
+  vec_t                      reserved_d;
+  vec_t                      privileged_d;
+  vec_t                      alloc_here;
+  logic    [BankIdWidth-1:0] alloc_bank;
+  /* verilator lint_off UNUSEDSIGNAL */
+  holder_t                   alloc_holder;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign alloc_here   = alloc_onehot & {QUEUE_DEPTH{alloc_i}};
+  assign alloc_bank   = bank_index(alloc_req_i.addr);
+  assign alloc_holder = holder_i[alloc_bank];
 
   always_comb begin
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
@@ -532,7 +614,7 @@ module pdc_sched_queue
       logic    is_holder;
       logic    is_dep;
 
-      holder = holder_i[next_bank_id[e]];
+      holder = holder_i[bank_id[e]];
       is_holder = holder.valid && (holder.write == WRITE) && (holder.index == QueueIdxWidth'(e));
       is_dep = WRITE && holder.valid && !holder.write && holder.dep_valid &&
           (holder.dep_index == QueueIdxWidth'(e));
@@ -541,6 +623,12 @@ module pdc_sched_queue
       rt_held_d[e] = holder.valid && holder.rt;
       reserved_d[e] = holder.valid && !is_holder && !is_dep;
       privileged_d[e] = is_holder || is_dep;
+      if (alloc_here[e]) begin
+        held_d[e]       = alloc_holder.valid;
+        rt_held_d[e]    = alloc_holder.valid && alloc_holder.rt;
+        reserved_d[e]   = alloc_holder.valid;
+        privileged_d[e] = 1'b0;
+      end
     end
   end
 
@@ -555,17 +643,28 @@ module pdc_sched_queue
       hit_rd_q     <= '0;
       hit_wr_q     <= '0;
       hit_merge_q  <= '0;
+      run_done_q   <= '0;
     end else begin
       held_q       <= held_d;
       rt_held_q    <= rt_held_d;
       reserved_q   <= reserved_d;
       privileged_q <= privileged_d;
       for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-        need_rd_q[e]   <= need_rd_i[next_bank_id[e]];
-        need_wr_q[e]   <= need_wr_i[next_bank_id[e]];
-        hit_rd_q[e]    <= hit_rd_i[next_bank_id[e]];
-        hit_wr_q[e]    <= hit_wr_i[next_bank_id[e]];
-        hit_merge_q[e] <= hit_merge_i[next_bank_id[e]];
+        if (alloc_here[e]) begin
+          need_rd_q[e]   <= need_rd_i[alloc_bank];
+          need_wr_q[e]   <= need_wr_i[alloc_bank];
+          hit_rd_q[e]    <= hit_rd_i[alloc_bank];
+          hit_wr_q[e]    <= hit_wr_i[alloc_bank];
+          hit_merge_q[e] <= hit_merge_i[alloc_bank];
+          run_done_q[e]  <= run_done_i[alloc_bank];
+        end else begin
+          need_rd_q[e]   <= need_rd_i[bank_id[e]];
+          need_wr_q[e]   <= need_wr_i[bank_id[e]];
+          hit_rd_q[e]    <= hit_rd_i[bank_id[e]];
+          hit_wr_q[e]    <= hit_wr_i[bank_id[e]];
+          hit_merge_q[e] <= hit_merge_i[bank_id[e]];
+          run_done_q[e]  <= run_done_i[bank_id[e]];
+        end
       end
     end
   end
@@ -575,6 +674,7 @@ module pdc_sched_queue
   // ===========================================================================
 
   `PDC_ASSERT(AllocHasRoom, alloc_i |-> !full_o)
+  `PDC_ASSERT(AllocLowestFree, !full_o |-> (alloc_onehot == (~valid_q & (valid_q + 1'b1))))
   `PDC_ASSERT(IssueValidEntry, (cas_here && !issue_i.cas_merge_read) |-> valid_q[issue_i.cas_index])
   `PDC_ASSERT(ReadNeverMergeRead, !WRITE |-> !(cas_here && issue_i.cas_merge_read))
   `PDC_ASSERT(AgeOrderTotal, $onehot0(pick_first(valid_q, older_q)))

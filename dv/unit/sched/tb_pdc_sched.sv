@@ -188,6 +188,11 @@ module tb_pdc_sched;
   int                 slot_owner             [MergeSlotsMax];
   int                 displacements = 0;
 
+  // Merge slot occupancy as queues_empty_o sees it: from the merge READ that
+  // found the slot free to the merge_free pulse
+  longint             slot_taken_at          [MergeSlotsMax];
+  longint             slot_freed_at          [MergeSlotsMax];
+
   // Knobs
   int                 drop_pct = 0;
   int                 fifo_busy_pct = 0;
@@ -214,6 +219,7 @@ module tb_pdc_sched;
   log_t   row_log                 [$];
   log_t   cas_log                 [$];
   longint max_latency = 0;
+  longint be_max_latency = 0;
   bit     mode_hist               [longint];
   bit     progress_checked = 1'b0;
 
@@ -485,7 +491,8 @@ module tb_pdc_sched;
     end
     if (merge_free) begin
       void'(free_events.pop_front());
-      slot_state[merge_free_slot] = SLOT_FREE;
+      slot_state[merge_free_slot]    = SLOT_FREE;
+      slot_freed_at[merge_free_slot] = cyc;
     end
   endtask
 
@@ -564,6 +571,30 @@ module tb_pdc_sched;
     if (cyc >= trace_from && cyc <= trace_to) trace_clock();
     mode_hist[cyc] = status.write_mode;
 
+    // Empty flag: a burst holds it low from the clock after its queue write
+    // to the second clock after its CAS, and a merge slot from the second
+    // clock after its merge READ to its merge_free pulse, one clock later
+    begin
+      longint y;
+      bit     busy;
+      y    = cyc - 1;
+      busy = 1'b0;
+      foreach (ents[id]) begin
+        if (ents[id].t_enq + 1 <= y && (!ents[id].issued || ents[id].t_issue + 2 >= y)) begin
+          busy = 1'b1;
+        end
+      end
+      for (int s = 0; s < MERGE_SLOTS; s++) begin
+        if (slot_taken_at[s] + 2 <= y &&
+            (slot_freed_at[s] < slot_taken_at[s] || slot_freed_at[s] >= y)) begin
+          busy = 1'b1;
+        end
+      end
+      if (queues_empty !== !busy) begin
+        fail($sformatf("queues_empty_o %0b, expected %0b", queues_empty, !busy));
+      end
+    end
+
     // Lookup and counts
     if (wr_lookup_valid && (wr_lookup_hit !== lookup_expected)) begin
       fail($sformatf("lookup hit %0b, expected %0b", wr_lookup_hit, lookup_expected));
@@ -574,7 +605,7 @@ module tb_pdc_sched;
       rd_model = 0;
       wr_model = 0;
       foreach (ents[id]) begin
-        if (!ents[id].issued && ents[id].t_enq < cyc) begin
+        if (ents[id].t_enq < cyc && (!ents[id].issued || cyc < ents[id].t_issue + 2)) begin
           if (ents[id].write) wr_model++;
           else rd_model++;
         end
@@ -600,7 +631,8 @@ module tb_pdc_sched;
     end
     if (row_cmd.valid) begin
       bit expect_phase;
-      expect_phase = cas_cmd.valid ? !cas_cmd.phase : !rd_phase();
+      expect_phase = cas_cmd.valid ? !cas_cmd.phase :
+          (status.write_mode && wr_phase() != rd_phase()) ? rd_phase() : !rd_phase();
       if (row_cmd.phase != expect_phase) fail("row command phase");
     end
 
@@ -700,6 +732,7 @@ module tb_pdc_sched;
             fail("merge READ into a busy slot");
           end
           if (s < MERGE_SLOTS) begin
+            if (slot_state[s] == SLOT_FREE) slot_taken_at[s] = cyc;
             slot_state[s] = SLOT_READING;
             slot_owner[s] = id;
             fill_events.push_back('{cyc + 12 + $urandom_range(8), s});
@@ -727,6 +760,7 @@ module tb_pdc_sched;
           ents[id].issued  = 1'b1;
           ents[id].t_issue = cyc;
           if (cyc - e.t_enq > max_latency) max_latency = cyc - e.t_enq;
+          if (!e.rt && cyc - e.t_enq > be_max_latency) be_max_latency = cyc - e.t_enq;
         end
       end
       if (cas_cmd.op == CMD_RD) begin
@@ -820,13 +854,13 @@ module tb_pdc_sched;
         $display("  rdq %0d id %0d row %0d hit %0b open %0b dep %0b res %0b priv %0b exp %0b", i,
                  id_of_tag(dut.u_rdq.req_q[i].tag), dut.u_rdq.req_q[i].addr.row,
                  dut.u_rdq.hit_q[i], dut.u_rdq.open_q[i], dut.u_rdq.dep_q[i],
-                 dut.u_rdq.reserved_q[i], dut.u_rdq.privileged_q[i], dut.u_rdq.expired[i]);
+                 dut.u_rdq.reserved_q[i], dut.u_rdq.privileged_q[i], dut.u_rdq.expired_q[i]);
       end
       if (dut.u_wrq.valid_q[i] && bank_of(dut.u_wrq.req_q[i].addr) == bank) begin
         $display("  wrq %0d id %0d row %0d hit %0b open %0b res %0b priv %0b exp %0b slot %0b", i,
                  id_of_tag(dut.u_wrq.req_q[i].tag), dut.u_wrq.req_q[i].addr.row,
                  dut.u_wrq.hit_q[i], dut.u_wrq.open_q[i], dut.u_wrq.reserved_q[i],
-                 dut.u_wrq.privileged_q[i], dut.u_wrq.expired[i], dut.u_wrq.slot_valid_q[i]);
+                 dut.u_wrq.privileged_q[i], dut.u_wrq.expired_q[i], dut.u_wrq.slot_valid_q[i]);
       end
     end
     $display("  bank %0d open %0b row %0d holder %0b write %0b index %0d, model open %0b row %0d",
@@ -946,11 +980,14 @@ module tb_pdc_sched;
       last_ref[r]      = Never;
     end
     for (int s = 0; s < MergeSlotsMax; s++) begin
-      slot_state[s] = SLOT_FREE;
-      slot_owner[s] = -1;
+      slot_state[s]    = SLOT_FREE;
+      slot_owner[s]    = -1;
+      slot_taken_at[s] = Never;
+      slot_freed_at[s] = Never;
     end
-    displacements = 0;
-    max_latency   = 0;
+    displacements  = 0;
+    max_latency    = 0;
+    be_max_latency = 0;
     clocks(3);
     @(negedge clk);
     rst_n = 1'b1;
@@ -995,7 +1032,9 @@ module tb_pdc_sched;
     int ids  [$];
     bit named[int];
     foreach (ents[id]) if (!ents[id].issued && ents[id].dep >= 0) named[ents[id].dep] = 1'b1;
-    foreach (ents[id]) if (ents[id].issued && !named.exists(id)) ids.push_back(id);
+    foreach (ents[id]) begin
+      if (ents[id].issued && cyc >= ents[id].t_issue + 4 && !named.exists(id)) ids.push_back(id);
+    end
     foreach (ids[i]) begin
       ents.delete(ids[i]);
       free_ids.push_back(ids[i]);

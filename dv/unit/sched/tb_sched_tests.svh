@@ -449,6 +449,46 @@ task automatic test_write_burst_limit();
 endtask
 
 // =============================================================================
+// Write mode at the high watermark
+// =============================================================================
+
+// With reads waiting and nothing urgent or expired, write mode starts in the
+// clock after wq_count_o reaches WQ_HIGH, and not before.
+task automatic test_watermark_start();
+  dram_addr_t park;
+  longint     t_high;
+  longint     t_mode;
+  begin_test("Write mode at the high watermark");
+  reset_all();
+  cfg_req.rd_age_limit = 12'd4095;
+  cfg_req.wr_age_limit = 12'd4095;
+  cfg_req.wq_high      = 6'(QUEUE_DEPTH / 2);
+  cfg_req.wq_low       = 6'd2;
+  park                 = make_addr(0, 1, 3, 1, 0);
+  park_reads(park, 4);
+  clocks(20);
+  t_high = -1;
+  t_mode = -1;
+  for (int i = 0; i < QUEUE_DEPTH / 2 + 2 && t_mode < 0; i++) begin
+    dram_addr_t a;
+    a = make_addr(0, 0, i % 4, 2, i << BurstBits);
+    void'(push_request(1'b1, 1'b0, 1'b0, a));
+    repeat (3) begin
+      @(negedge clk);
+      #2;
+      if (t_high < 0 && wq_count >= cfg.wq_high) t_high = cyc - 1;
+      if (t_mode < 0 && status.write_mode) t_mode = cyc - 1;
+    end
+  end
+  $display("  count at the watermark in clock %0d, write mode from clock %0d", t_high, t_mode);
+  if (t_high < 0) fail("write queue never reached the watermark");
+  else if (t_mode != t_high + 1) fail("write mode not in the clock after the watermark");
+  force_off_rd[bank_of(park)] = 1'b0;
+  drain(1000, "watermark");
+  end_test("Write mode at the high watermark");
+endtask
+
+// =============================================================================
 // Bank-group alternation at tCCD_S
 // =============================================================================
 
@@ -538,6 +578,63 @@ task automatic test_random(bit dm_off, int count, string name);
 endtask
 
 // =============================================================================
+// Age limits under a heavy best-effort load
+// =============================================================================
+
+// Both queues stay full with reads and writes spread over four rows of every
+// bank. The worst wait from queue write to CAS is returned.
+task automatic heavy_load(int rd_limit, int wr_limit, int count, output longint worst);
+  int    pushed;
+  string name;
+  name = $sformatf("Heavy load, age limits %0d/%0d", rd_limit, wr_limit);
+  begin_test(name);
+  reset_all();
+  cfg_req.rd_age_limit = 12'(rd_limit);
+  cfg_req.wr_age_limit = 12'(wr_limit);
+  age_bound_on         = 1'b0;
+  pushed               = 0;
+  while (pushed < count) begin
+    while (pending.size() < 4 && free_ids.size() > 16 && pushed < count) begin
+      bit         write;
+      dram_addr_t a;
+      write = $urandom_range(99) < 40;
+      a     = random_addr(4, BankGroups, 4);
+      if (!(write && write_outstanding(a))) begin
+        void'(push_request(write, 1'b0, 1'b0, a));
+        pushed++;
+      end
+    end
+    retire_issued();
+    clocks(1);
+  end
+  drain(20000, name);
+  worst = be_max_latency;
+  $display("  worst best-effort wait: %0d clocks", worst);
+  end_test(name);
+endtask
+
+task automatic test_age_limits();
+  longint worst_reset;
+  longint worst_short;
+  longint worst_one;
+  longint worst_none;
+  heavy_load(256, 512, 6000, worst_reset);
+  heavy_load(0, 0, 6000, worst_short);
+  heavy_load(1, 1, 6000, worst_one);
+  heavy_load(4095, 4095, 6000, worst_none);
+  $display("  age limits 256/512: %0d, 0/0: %0d, 1/1: %0d, 4095/4095: %0d clocks", worst_reset,
+           worst_short, worst_one, worst_none);
+
+  // A limit must not lengthen the worst wait beyond that with no limit. The
+  // margin of a quarter covers the spread that the schedule alone gives.
+  begin_test("Age limits bound the worst wait");
+  if (worst_reset * 4 > worst_none * 5) fail("reset age limits lengthen the worst wait");
+  if (worst_short * 4 > worst_none * 5) fail("age limits of 0 lengthen the worst wait");
+  if (worst_one * 4 > worst_none * 5) fail("age limits of 1 lengthen the worst wait");
+  end_test("Age limits bound the worst wait");
+endtask
+
+// =============================================================================
 // Run
 // =============================================================================
 
@@ -555,8 +652,10 @@ initial begin
   test_slot_displacement();
   test_write_burst_limit();
   test_bank_group_stream();
+  test_watermark_start();
   test_random(1'b0, 4000, "Random traffic, DM on");
   test_random(1'b1, 4000, "Random traffic, DM off");
+  test_age_limits();
   $display("sched: %0d passed, %0d failed", passed, failed);
   if (failed != 0) $fatal(1, "sched: failures");
   $finish;

@@ -41,7 +41,6 @@ module tb_gate #(
   localparam logic [11:0] RegWrData = 12'h0D4;
   localparam logic [11:0] RegInitReset = 12'h0B0;
   localparam logic [11:0] RegInitCke = 12'h0B4;
-  localparam logic [11:0] RegRtReserve = 12'h114;
   localparam logic [31:0] IdValue = 32'h5044_4331;
   localparam logic [31:0] CtrlStart = 32'h0000_000D;
 
@@ -672,9 +671,6 @@ module tb_gate #(
     wr_latency = value;
     apb_read(RegWrData, value);
     wr_data_delay = value;
-    // The reset reserve of 4 read-queue entries leaves no room for a
-    // best-effort line at queue depth 8 and DQ 16, so it is lowered to 2.
-    apb_write(RegRtReserve, 32'd2);
     apb_write(RegInitReset, 32'd40);
     apb_write(RegInitCke, 32'd60);
     apb_write(RegCtrl, CtrlStart);

@@ -48,13 +48,13 @@ run_one() {
   OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' \
     "$copy/$file"
 
-  # A mutant with an equivalence script is proved the same design instead
-  if [[ -f dv/mutants/equivalence/$id.tcl ]]; then
-    if GOLD_ROOT=$root GATE_ROOT=$copy TMPDIR=/tmp timeout "$limit" yosys -q \
-      -l "$copy/equiv.log" -c "dv/mutants/equivalence/$id.tcl" >/dev/null 2>&1 </dev/null; then
-      echo "equivalent	proved equivalent by dv/mutants/equivalence/$id.tcl" >"$copy/verdict"
+  # A mutant listed in the equivalence table is proved the same design instead
+  if grep -q -P "^$id\t" dv/mutants/equivalence/equiv.tsv; then
+    if TMPDIR=/tmp timeout "$limit" dv/mutants/equivalence/prove.sh "$id" "$old" "$root" "$copy" \
+      "$copy/eqy" >"$copy/equiv.log" 2>&1 </dev/null; then
+      echo "equivalent	proved equivalent by eqy (dv/mutants/equivalence/equiv.tsv)" >"$copy/verdict"
     else
-      echo "survived	equivalence not proved by dv/mutants/equivalence/$id.tcl" >"$copy/verdict"
+      echo "survived	equivalence not proved by eqy, see $copy/equiv.log" >"$copy/verdict"
     fi
     return
   fi

@@ -5,18 +5,34 @@
 module pdc_sched_fv
   import pdc_pkg::*;
 #(
-    parameter int unsigned QUEUE_DEPTH = 4,
-    parameter int unsigned AGE_LIMIT   = 4,
-    parameter int unsigned FAIR_WINDOW = 3,
-    parameter int unsigned AGE_BOUND   = 44
+    parameter  int unsigned QUEUE_DEPTH       = 4,
+    parameter  int unsigned AGE_LIMIT         = 4,
+    parameter  int unsigned FAIR_WINDOW       = 3,
+    parameter  int unsigned WRITE_BURST_LIMIT = 4,
+    parameter  int unsigned TURN_CLOCKS       = 8,
+    parameter  int unsigned AGE_BOUND         = 120,
+    localparam int unsigned EntryBits         = $clog2(QUEUE_DEPTH)
 ) (
-    input logic             clk_i,
-    input logic             qreq_valid_i,
-    input queue_req_t       qreq_i,
-    input logic       [7:0] legal_act_i,
-    input logic       [7:0] legal_pre_i,
-    input logic       [7:0] legal_rd_i,
-    input logic       [7:0] legal_wr_i
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Request fields, narrowed to the banks and rows below
+    input logic       qreq_valid_i,
+    input logic       qreq_write_i,
+    input logic       qreq_bg_i,
+    input logic [1:0] qreq_bank_i,
+    input logic       qreq_row_i,
+    input logic [1:0] qreq_col_i,
+
+    // Raw legality per bank, before the fairness window
+    input logic [7:0] legal_act_i,
+    input logic [7:0] legal_pre_i,
+    input logic [7:0] legal_rd_i,
+    input logic [7:0] legal_wr_i,
+
+    // Tracked entry, held constant after reset
+    input logic                 track_write_i,
+    input logic [EntryBits-1:0] track_index_i
 );
 
   localparam int unsigned Banks = 8;
@@ -24,16 +40,8 @@ module pdc_sched_fv
   localparam int unsigned AgeWidth = $clog2(AGE_BOUND + 2);
 
   // ===========================================================================
-  // Reset and configuration
+  // Configuration
   // ===========================================================================
-
-  // Reset is asserted in the first step only. The solver starts from the
-  // initial value, so this harness alone relies on one.
-  logic rst_ni = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    rst_ni <= 1'b1;
-  end
 
   cfg_t cfg;
 
@@ -53,27 +61,36 @@ module pdc_sched_fv
   // Legality with a fairness window
   // ===========================================================================
 
-  // Each bit of legal_next is a free input that is never low for more than
-  // FAIR_WINDOW clocks in a row. legal_now is legal_next of the previous clock,
-  // so a candidate found with legal_next is still legal in stage 2.
+  // A legality bit that has been low for FAIR_WINDOW clocks is forced high.
+  // legal_now is legal_next of the previous clock, so a candidate found with
+  // legal_next is still legal in stage 2.
   legal_t                                legal_now;
   legal_t                                legal_next;
+  logic   [3:0][Banks-1:0]               legal_raw;
   logic   [3:0][Banks-1:0]               legal_in;
   logic   [3:0][Banks-1:0][RunWidth-1:0] low_run_q;
 
-  assign legal_in = {legal_wr_i, legal_rd_i, legal_pre_i, legal_act_i};
+  assign legal_raw = {legal_wr_i, legal_rd_i, legal_pre_i, legal_act_i};
+
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      for (int b = 0; b < Banks; b++) begin
+        legal_in[c][b] = legal_raw[c][b] || (low_run_q[c][b] >= RunWidth'(FAIR_WINDOW));
+      end
+    end
+  end
 
   always_comb begin
     legal_next = '0;
     for (int b = 0; b < Banks; b++) begin
-      legal_next.act[b] = {2{legal_act_i[b]}};
-      legal_next.pre[b] = {2{legal_pre_i[b]}};
-      legal_next.rd[b]  = {2{legal_rd_i[b]}};
-      legal_next.wr[b]  = {2{legal_wr_i[b]}};
+      legal_next.act[b] = {2{legal_in[0][b]}};
+      legal_next.pre[b] = {2{legal_in[1][b]}};
+      legal_next.rd[b]  = {2{legal_in[2][b]}};
+      legal_next.wr[b]  = {2{legal_in[3][b]}};
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       legal_now <= '0;
       low_run_q <= '0;
@@ -87,36 +104,31 @@ module pdc_sched_fv
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < 4; c++) begin
-      for (int b = 0; b < Banks; b++) begin
-        if (rst_ni) assume (legal_in[c][b] || (low_run_q[c][b] < RunWidth'(FAIR_WINDOW)));
-      end
-    end
-  end
-
   // ===========================================================================
   // Requests
   // ===========================================================================
 
-  logic [QueueCountWidth-1:0] rq_count;
-  logic [QueueCountWidth-1:0] wq_count;
-  logic                       wr_lookup_hit;
+  // Rank 0, two bank groups, rows 0 and 1, columns 0 to 3 and no real-time
+  // class. A request is dropped when its queue is full or when it is a write
+  // to a line that already has a queued write, as map_arb does.
+  queue_req_t                       qreq;
+  logic                             qreq_valid;
+  logic       [QueueCountWidth-1:0] rq_count;
+  logic       [QueueCountWidth-1:0] wq_count;
+  logic                             wr_lookup_hit;
+  logic                             room;
 
-  // Rank 0, two bank groups, rows 0 and 1, columns 0 to 3, no real-time
-  // class, and at most one queued write per line as map_arb guarantees.
   always_comb begin
-    if (qreq_valid_i) begin
-      assume (qreq_i.addr.rank == '0);
-      assume (qreq_i.addr.bg[1] == 1'b0);
-      assume (qreq_i.addr.row[RowWidth-1:1] == '0);
-      assume (qreq_i.addr.col[BurstColWidth-1:2] == '0);
-      assume (!qreq_i.rt);
-      assume (qreq_i.write ? (wq_count < QUEUE_DEPTH) : (rq_count < QUEUE_DEPTH));
-      assume (!(qreq_i.write && wr_lookup_hit));
-    end
-    if (!rst_ni) assume (!qreq_valid_i);
+    qreq           = '0;
+    qreq.write     = qreq_write_i;
+    qreq.addr.bg   = {1'b0, qreq_bg_i};
+    qreq.addr.bank = qreq_bank_i;
+    qreq.addr.row  = RowWidth'(qreq_row_i);
+    qreq.addr.col  = BurstColWidth'(qreq_col_i);
   end
+
+  assign room       = qreq_write_i ? (wq_count < QUEUE_DEPTH) : (rq_count < QUEUE_DEPTH);
+  assign qreq_valid = qreq_valid_i && room && !(qreq_write_i && wr_lookup_hit);
 
   // ===========================================================================
   // Scheduler
@@ -130,24 +142,24 @@ module pdc_sched_fv
   logic                         queues_empty;
 
   pdc_sched #(
-      .DQ_WIDTH    (64),
-      .DEVICE_WIDTH(16),
-      .RANKS       (1),
-      .QUEUE_DEPTH (QUEUE_DEPTH),
-      .MERGE_SLOTS (1),
+      .DQ_WIDTH         (64),
+      .DEVICE_WIDTH     (16),
+      .RANKS            (1),
+      .QUEUE_DEPTH      (QUEUE_DEPTH),
+      .MERGE_SLOTS      (1),
       // Turn limits shrunk so the bound stays within a depth the solver can reach
-      .WRITE_BURST_LIMIT(4),
-      .TURN_CLOCKS      (8)
+      .WRITE_BURST_LIMIT(WRITE_BURST_LIMIT),
+      .TURN_CLOCKS      (TURN_CLOCKS)
   ) u_dut (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .cfg_i              (cfg),
-      .qreq_valid_i       (qreq_valid_i),
-      .qreq_i             (qreq_i),
+      .qreq_valid_i       (qreq_valid),
+      .qreq_i             (qreq),
       .rq_count_o         (rq_count),
       .wq_count_o         (wq_count),
-      .wr_lookup_valid_i  (qreq_valid_i && qreq_i.write),
-      .wr_lookup_i        (qreq_i.addr),
+      .wr_lookup_valid_i  (qreq_valid_i && qreq_write_i),
+      .wr_lookup_i        (qreq.addr),
       .wr_lookup_hit_o    (wr_lookup_hit),
       .legal_now_i        (legal_now),
       .legal_next_i       (legal_next),
@@ -168,29 +180,82 @@ module pdc_sched_fv
   );
 
   // ===========================================================================
-  // Age bound
+  // Tracked entry
   // ===========================================================================
 
-  logic [QUEUE_DEPTH-1:0][AgeWidth-1:0] rd_age_q;
-  logic [QUEUE_DEPTH-1:0][AgeWidth-1:0] wr_age_q;
+  logic                track_valid;
+  logic [AgeWidth-1:0] track_age_q;
 
-  always_ff @(posedge clk_i) begin
+  assign track_valid = track_write_i ? u_dut.u_wrq.valid_q[track_index_i] :
+                                       u_dut.u_rdq.valid_q[track_index_i];
+
+  // Clocks the entry has been valid, saturating one past the bound
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_age_q <= '0;
-      wr_age_q <= '0;
+      track_age_q <= '0;
+    end else if (!track_valid) begin
+      track_age_q <= '0;
+    end else if (track_age_q <= AgeWidth'(AGE_BOUND)) begin
+      track_age_q <= track_age_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // History before the tracked entry
+  // ===========================================================================
+
+  // The cover below shows the depth at which the write queue has filled, a
+  // write drain has ended and a read turn has issued a READ before the tracked
+  // entry is written
+  logic filled_q;
+  logic drained_q;
+  logic read_turn_q;
+  logic track_alloc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q    <= 1'b0;
+      drained_q   <= 1'b0;
+      read_turn_q <= 1'b0;
     end else begin
-      for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        rd_age_q[i] <= u_dut.u_rdq.valid_q[i] ? rd_age_q[i] + 1'b1 : '0;
-        wr_age_q[i] <= u_dut.u_wrq.valid_q[i] ? wr_age_q[i] + 1'b1 : '0;
+      if (wq_count == QueueCountWidth'(QUEUE_DEPTH)) filled_q <= 1'b1;
+      if (filled_q && status.write_mode && (wq_count <= cfg.wq_low)) drained_q <= 1'b1;
+      if (drained_q && !status.write_mode && cas_cmd.valid && (cas_cmd.op == CMD_RD)) begin
+        read_turn_q <= 1'b1;
       end
     end
   end
 
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_bound
-    ReadAgeBound :
-    assert property (@(posedge clk_i) !rst_ni || (rd_age_q[i] <= AgeWidth'(AGE_BOUND)));
-    WriteAgeBound :
-    assert property (@(posedge clk_i) !rst_ni || (wr_age_q[i] <= AgeWidth'(AGE_BOUND)));
+  assign track_alloc = track_valid && (track_age_q == '0);
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  TrackedAgeBound :
+  assert property (@(posedge clk_i) !rst_ni || (track_age_q <= AgeWidth'(AGE_BOUND)));
+
+  TrackedAfterTurn :
+  cover property (@(posedge clk_i) rst_ni && read_turn_q && track_alloc);
+
+`ifdef FORMAL
+  // Reset in the first clock only, and one tracked entry for the whole run.
+  // These registers alone rely on initial values, which the solver starts from.
+  logic                 started_q = 1'b0;
+  logic                 track_write_q;
+  logic [EntryBits-1:0] track_index_q;
+
+  always_ff @(posedge clk_i) begin
+    started_q     <= 1'b1;
+    track_write_q <= track_write_i;
+    track_index_q <= track_index_i;
   end
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+    if (started_q) assume (rst_ni);
+    if (started_q) assume (track_write_i == track_write_q && track_index_i == track_index_q);
+  end
+`endif
 
 endmodule

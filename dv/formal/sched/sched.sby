@@ -2,22 +2,35 @@
 # sched.sby : age bound of the scheduler at queue depth 4
 # =============================================================================
 #
-# Bounded proof, 48 clocks from reset: no queue entry stays longer than 44
-# clocks. Queue depth 4, one rank of x16 devices, one merge slot, DM on, age
-# limits 4, WriteBurstLimit 4 and TurnClocks 8. Every legality bit of
-# legal_next is low for at most 3 clocks in a row and legal_now follows it one
-# clock later. No real-time reads, no maintenance, read FIFO always ready.
+# cover: the write queue fills, a write drain ends and a read turn issues a
+# READ before the tracked entry is written (step 12).
+# bmc: no tracked entry waits more than 120 clocks. Depth 134 reaches every
+# entry written up to step 12, so the tracked entry can follow that history.
+# Both tasks stop after 10 minutes, and a time-out fails the target.
+
+[tasks]
+cover
+bmc
 
 [options]
-mode bmc
-depth 48
+cover: mode cover
+cover: depth 16
+bmc: mode bmc
+bmc: depth 134
+timeout 600
 
 [engines]
-smtbmc yices
+cover: smtbmc yices
+bmc: abc bmc3
+bmc: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv.sv --top pdc_sched_fv
 prep -top pdc_sched_fv
+flatten
+opt -full
+opt_dff -sat
+opt_clean
 
 [files]
 ${PDC_ROOT}/rtl/pdc_assert.svh

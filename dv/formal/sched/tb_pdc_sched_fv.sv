@@ -1,0 +1,134 @@
+// =============================================================================
+// tb_pdc_sched_fv.sv : random run of the age-bound harness
+// =============================================================================
+
+module tb_pdc_sched_fv #(
+    parameter int unsigned FAIR_WINDOW       = 3,
+    parameter int unsigned WRITE_BURST_LIMIT = 4,
+    parameter int unsigned TURN_CLOCKS       = 8,
+    parameter int unsigned AGE_BOUND         = 120
+);
+
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned EntryBits = $clog2(QueueDepth);
+
+  logic                        clk = 1'b0;
+  logic                        rst_n;
+  logic                        qreq_valid;
+  logic                        qreq_write;
+  logic                        qreq_bg;
+  logic        [          1:0] qreq_bank;
+  logic                        qreq_row;
+  logic        [          1:0] qreq_col;
+  logic        [          7:0] legal_act;
+  logic        [          7:0] legal_pre;
+  logic        [          7:0] legal_rd;
+  logic        [          7:0] legal_wr;
+  logic                        track_write;
+  logic        [EntryBits-1:0] track_index;
+
+  int unsigned                 clocks;
+  int unsigned                 entry;
+  int unsigned                 cycle;
+  int unsigned                 requests;
+  int unsigned                 longest;
+  int unsigned                 load_pct;
+  int unsigned                 write_pct;
+  int unsigned                 legal_pct;
+
+  always #5 clk = !clk;
+
+  // ===========================================================================
+  // Harness
+  // ===========================================================================
+
+  pdc_sched_fv #(
+      .QUEUE_DEPTH      (QueueDepth),
+      .FAIR_WINDOW      (FAIR_WINDOW),
+      .WRITE_BURST_LIMIT(WRITE_BURST_LIMIT),
+      .TURN_CLOCKS      (TURN_CLOCKS),
+      .AGE_BOUND        (AGE_BOUND)
+  ) u_fv (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .qreq_valid_i (qreq_valid),
+      .qreq_write_i (qreq_write),
+      .qreq_bg_i    (qreq_bg),
+      .qreq_bank_i  (qreq_bank),
+      .qreq_row_i   (qreq_row),
+      .qreq_col_i   (qreq_col),
+      .legal_act_i  (legal_act),
+      .legal_pre_i  (legal_pre),
+      .legal_rd_i   (legal_rd),
+      .legal_wr_i   (legal_wr),
+      .track_write_i(track_write),
+      .track_index_i(track_index)
+  );
+
+  always @(posedge clk) begin
+    if (32'(u_fv.track_age_q) > longest) longest <= 32'(u_fv.track_age_q);
+    if (u_fv.qreq_valid) requests <= requests + 1;
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  function automatic logic [7:0] legal_bits(input int unsigned pct);
+    logic [7:0] bits;
+    for (int b = 0; b < 8; b++) bits[b] = ($urandom_range(99) < pct);
+    return bits;
+  endfunction
+
+  // The traffic mix changes every 256 clocks, so the queues fill, drain and
+  // turn in both directions
+  always @(negedge clk) begin
+    if (cycle % 256 == 0) begin
+      load_pct  <= $urandom_range(100);
+      write_pct <= $urandom_range(100);
+      legal_pct <= $urandom_range(20, 90);
+    end
+    cycle      <= cycle + 1;
+    qreq_valid <= ($urandom_range(99) < load_pct);
+    qreq_write <= ($urandom_range(99) < write_pct);
+    qreq_bg    <= 1'($urandom);
+    qreq_bank  <= 2'($urandom);
+    qreq_row   <= 1'($urandom);
+    qreq_col   <= 2'($urandom);
+    legal_act  <= legal_bits(legal_pct);
+    legal_pre  <= legal_bits(legal_pct);
+    legal_rd   <= legal_bits(legal_pct);
+    legal_wr   <= legal_bits(legal_pct);
+  end
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("clocks=%d", clocks)) clocks = 200000;
+    if (!$value$plusargs("entry=%d", entry)) entry = 0;
+    track_write = (entry >= QueueDepth);
+    track_index = EntryBits'(entry % QueueDepth);
+    rst_n       = 1'b0;
+    qreq_valid  = 1'b0;
+    qreq_write  = 1'b0;
+    qreq_bg     = 1'b0;
+    qreq_bank   = '0;
+    qreq_row    = 1'b0;
+    qreq_col    = '0;
+    legal_act   = '0;
+    legal_pre   = '0;
+    legal_rd    = '0;
+    legal_wr    = '0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    repeat (clocks) @(posedge clk);
+    $display("sched_fv: entry %0d of the %0s queue, %0d clocks, %0d requests, longest wait %0d",
+             track_index, track_write ? "write" : "read", clocks, requests, longest);
+    $finish;
+  end
+
+endmodule

@@ -317,9 +317,13 @@ reference functions, run by ``make test`` on seed 1 in the builds given.
 4. Formal proofs
 ================
 
+4.1 Proofs
+----------
+
 The proofs below run under SymbiYosys with ``make formal``. Each property is
-also written as concurrent SVA and checked in the unit bench of the same
-unit.
+also written as concurrent SVA and run in Verilator. The timing properties
+are bound into the timing unit bench, and the age bound is run by a random
+testbench of its own harness (``make formal-sched-sim``).
 
 .. list-table::
    :header-rows: 1
@@ -335,10 +339,99 @@ unit.
        shadow model
    * - ``dv/formal/sched``
      - ``pdc_sched``
-     - bounded model check of 48 clocks from reset at queue depth 4, one
-       rank, one merge slot, DM on, with legality free but never low for
-       more than three clocks in a row
-     - no queue entry waits longer than 44 clocks
+     - bounded model check of 134 clocks from reset at queue depth 4, not
+       finished (sections 4.2 and 4.3)
+     - no entry waits in its queue longer than 120 clocks
+
+4.2 Age bound
+-------------
+
+The harness ``pdc_sched_fv`` follows one queue entry, which the solver
+chooses through two inputs that are held constant after reset (the queue
+and the index). The age of that entry counts the clocks in which it is
+valid and restarts whenever it is empty, so an allocation in any clock is
+followed. The assertion ``TrackedAgeBound`` requires the age to stay at or
+below 120 clocks, which is above the longest wait measured in simulation
+(section 4.3).
+
+The environment of the proof is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Setting
+   * - Scheduler
+     - queue depth 4, one rank of x16 devices, one merge slot,
+       ``WRITE_BURST_LIMIT`` 4, ``TURN_CLOCKS`` 8
+   * - Configuration
+     - DM on, read and write age limits 4, ``WQ_HIGH`` 3, ``WQ_LOW`` 1
+   * - Requests
+     - free in every clock, to two bank groups of four banks, rows 0 and 1,
+       columns 0 to 3. A request is dropped when its queue is full or when
+       it writes a line that has a queued write, as ``pdc_map_arb`` does
+   * - Legality
+     - every ACT, PRE, READ and WRITE bit of a bank is free, but a bit that
+       has been low for 3 clocks is forced high. ``legal_now`` is
+       ``legal_next`` of the previous clock
+   * - Left out
+     - real-time reads, maintenance commands and rank blocks, merges, a
+       second rank, read FIFO back-pressure
+
+The cover task shows the depth that the proof needs. Its cover property
+``TrackedAfterTurn`` is reached at step 12, after the write queue has been
+full, a write drain has reached the low watermark and a READ has issued in
+read mode, in the clock in which the tracked entry is written. An entry
+written at step 12 can exceed the bound first at step 133, so the check
+runs to a depth of 134.
+
+The random testbench drives the same harness with request and legality
+rates that change every 256 clocks. ``make formal-sched-sim`` runs it for
+200,000 clocks on seed 1 for each of the eight entries.
+
+4.3 Results
+-----------
+
+The runs below were made on a machine shared with other jobs (load about 20
+on 8 cores). Step numbers count from the reset clock, and the first entry can
+be written at step 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Engines
+     - Result
+   * - ``make formal-sched``, task ``cover``
+     - smtbmc yices
+     - ``TrackedAfterTurn`` reached at step 12, in 42 seconds
+   * - ``make formal-sched``, task ``bmc``, depth 134
+     - abc bmc3 and smtbmc bitwuzla in parallel
+     - time-out after 10 minutes, so the target fails. bmc3 had checked
+       every step up to 124 within 10 seconds and did not finish step 125.
+       bitwuzla had reached step 50
+   * - abc bmc3 alone, depth 140, outside ``make formal``
+     - abc bmc3
+     - stopped by hand after 18 minutes, still on step 125
+   * - abc pdr, unbounded, outside ``make formal``
+     - abc pdr
+     - stopped by hand after 11 minutes at frame 34 without a result
+   * - ``make formal-sched-sim``
+     - Verilator
+     - passed for all eight entries. The longest wait was 81 clocks
+   * - The same testbench, three seeds of 300,000 clocks for each entry,
+       outside ``make formal``
+     - Verilator
+     - longest wait 104 clocks. With the fairness window cut to 1 clock it
+       was 66 clocks
+
+The age bound is therefore not proved. The tracked entry can exceed the
+bound first at step 124, so the steps that bmc3 checked reach only an entry
+written at step 3, before any queue has filled, and neither engine finished
+step 125. An unbounded proof was not found.
+k-induction was not tried, because its induction step would need invariants
+on the bank table, the reservations, the age matrix and the direction state,
+which have not been written.
 
 5. Protocol models
 ==================
@@ -353,11 +446,128 @@ every test that reads a line after the B of its write.
 6. Mutants
 ==========
 
+6.1 Method
+----------
+
 ``dv/mutants/mutants.tsv`` holds the planted faults, one line each, drawn by
 ``dv/mutants/draw.sh`` across the units with half in control logic. Each row
 gives the file, the line, the old and new text and the test that must catch
-it. ``make mutants`` applies each to a copy of the RTL and runs its test. A
-surviving mutant is listed with its reason in ``dv/mutants/waivers.tsv``.
+it. ``make mutants`` applies each to a copy of the RTL and runs its test. When
+the line has moved, the runner finds it by its old text, and a row whose text
+is no longer in the file is reported as broken.
+
+A mutant that no test can catch is proved equivalent instead. Its row in
+``dv/mutants/equivalence/equiv.tsv`` names the module that holds the line, the
+parameters of the proof, the nets left out of name matching and the old text.
+For such a mutant the runner calls ``dv/mutants/equivalence/prove.sh`` in
+place of the test. The script refuses a row whose old text differs from the
+proved text, reads the original and the mutated module with ``read_slang``,
+and runs eqy with the ``abc pdr`` engine of SymbiYosys on every partition. The
+original design starts unknown, and an output bit is compared only where the
+original has a known value, so a changed reset value must not be visible in
+any clock after the reset. The unmatched nets of a mutant are those that
+differ by design, so eqy proves the logic that reads them in one partition
+with both copies.
+
+A surviving mutant that is neither killed nor proved is listed with its
+reason in ``dv/mutants/waivers.tsv`` (at most two) or in
+``dv/mutants/known_survivors.tsv``, which the README repeats as known issues.
+
+6.2 Equivalence proofs
+----------------------
+
+The proofs of ``equiv.tsv`` are listed below. Each was run by ``prove.sh``
+on a copy with the mutant applied, and each ended with eqy reporting every
+partition equivalent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Module and parameters
+     - Unmatched nets
+     - Why the change is invisible
+   * - M14
+     - ``pdc_timing``, default
+     - none
+     - the extra pass writes past the end of the four-activate window
+       array, and the write is dropped
+   * - M24
+     - ``pdc_axi_port_rd`` with ``DQ_WIDTH`` 16, ``ID_WIDTH`` 1 and
+       ``BUFFER_LINES`` 4
+     - ``f_active_q``, ``f_last_q``
+     - ``f_last_q`` is read only while ``f_active_q`` is set, and every
+       clock that sets ``f_active_q`` also loads ``f_last_q``
+   * - M26
+     - ``pdc_sched_queue`` with ``QUEUE_DEPTH`` 4
+     - ``cas_field``, ``row_field``
+     - stage 1 overwrites the valid bit of every candidate with the result
+       of its own pick
+   * - M30
+     - ``pdc_sched_stage2``, default
+     - none
+     - the extra pass writes past the end of the row candidate vectors, and
+       the write is dropped
+
+M24 and M26 are proved at reduced sizes. The argument for each holds at every
+size, because the reduced parameters only change the number of slots,
+entries and data bits around the mutated line. In the run of section 6.4
+the eqy runs took 329 seconds for M24, 137 for M14, 80 for M26 and 35 for
+M30, with two jobs each. As a check of the flow, a copy of
+``pdc_axi_port_rd`` that also loaded ``f_last_q`` with 1 on every emitted
+beat, in place of the current value, was reported not equivalent on
+``cur_last``.
+
+6.3 Survivors
+-------------
+
+The mutants below survive their tests and are not proved equivalent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - List
+     - Reason
+   * - M5
+     - waived
+     - the DFI write-enable parity register is reloaded from the
+       configuration in every clock after reset, and no command reaches the
+       DFI in the first clock after reset
+   * - M20
+     - waived
+     - the read-DBI beat index is loaded with every captured beat and is
+       never read before its first load
+   * - M28
+     - known survivor
+     - the scheduler bench does not compare ``queues_empty_o`` with its
+       model
+   * - M31
+     - known survivor
+     - the scheduler bench does not check the clock in which write mode
+       starts at the high watermark
+
+6.4 Results
+-----------
+
+``make mutants`` was run on this tree with ``MUTANT_JOBS=2`` and
+``EQY_JOBS=2`` and took 29 minutes. Its results are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Mutants
+   * - Killed by its test
+     - 22
+   * - Proved equivalent
+     - 4 (M14, M24, M26, M30)
+   * - Waived
+     - 2 (M5, M20)
+   * - Known survivor
+     - 2 (M28, M31)
+
+The runner printed ``mutants: 28 passed, 0 failed``.
 
 7. Coverage
 ===========

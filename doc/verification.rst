@@ -419,19 +419,20 @@ be written at step 3.
    * - ``make formal-sched-sim``
      - Verilator
      - passed for all eight entries. The longest wait was 81 clocks
-   * - The same testbench, three seeds of 300,000 clocks for each entry,
+   * - The same testbench, 300,000 clocks for each entry on three seeds,
        outside ``make formal``
      - Verilator
-     - longest wait 104 clocks. With the fairness window cut to 1 clock it
-       was 66 clocks
+     - longest wait 104 clocks. With the fairness window cut to 1 clock
+       (two seeds) it was 66 clocks
 
 The age bound is therefore not proved. The tracked entry can exceed the
 bound first at step 124, so the steps that bmc3 checked reach only an entry
 written at step 3, before any queue has filled, and neither engine finished
-step 125. An unbounded proof was not found.
-k-induction was not tried, because its induction step would need invariants
-on the bank table, the reservations, the age matrix and the direction state,
-which have not been written.
+step 125. An unbounded proof was not found. k-induction was not tried,
+because its induction step would need invariants on the bank table, the
+reservations, the age matrix and the direction state, which have not been
+written. Real-time reads were not added to the harness, because the proof
+does not finish without them.
 
 5. Protocol models
 ==================

@@ -127,7 +127,8 @@ module pdc_sched_fv
     qreq.addr.col  = BurstColWidth'(qreq_col_i);
   end
 
-  assign room       = qreq_write_i ? (wq_count < QUEUE_DEPTH) : (rq_count < QUEUE_DEPTH);
+  assign room       = qreq_write_i ? (wq_count < QueueCountWidth'(QUEUE_DEPTH)) :
+                                   (rq_count < QueueCountWidth'(QUEUE_DEPTH));
   assign qreq_valid = qreq_valid_i && room && !(qreq_write_i && wr_lookup_hit);
 
   // ===========================================================================

@@ -410,9 +410,9 @@ be written at step 3.
      - time-out after 10 minutes, so the target fails. bmc3 had checked
        every step up to 124 within 10 seconds and did not finish step 125.
        bitwuzla had reached step 50
-   * - abc bmc3 alone, depth 140, outside ``make formal``
+   * - abc bmc3 alone, depth 134, outside ``make formal``
      - abc bmc3
-     - stopped by hand after 18 minutes, still on step 125
+     - stopped by hand after 44 minutes, still on step 125
    * - abc pdr, unbounded, outside ``make formal``
      - abc pdr
      - stopped by hand after 11 minutes at frame 34 without a result

@@ -34,6 +34,9 @@ the memory clock (533 MHz).
   group alternation at tCCD_S.
 - A real-time port with strict priority, reserved queue entries and a bank
   reservation that bounds its worst read latency.
+- Same-line write hazards resolved without blocking other ports: a write
+  behind a queued write of its line is parked, and writes of one line are
+  served in arrival order.
 - A timing tracker with phase-exact counters for every programmed constraint.
 - Init, refresh with pull-in and postpone, ZQ short calibration,
   self-refresh and mode-register writes with a quiesce.
@@ -46,7 +49,8 @@ described in `doc/architecture.rst`.
 ## Builds
 
 The builds below are shipped and run in CI. Together they cover every value
-of every parameter.
+of every parameter. The `layout` build is the reduced build of `make pnr` and
+`make gate`.
 
 | Build | DQ | Device | Ranks | Queue depth | Ports |
 |---|---|---|---|---|---|
@@ -54,24 +58,30 @@ of every parameter.
 | `dq32_x8_r2` | 32 | x8 | 2 | 16 | 2 |
 | `dq16_r2_p1` | 16 | x16 | 2 | 8 | 1 |
 | `dq16_x8_d24` | 16 | x8 | 1 | 24 | 3 |
+| `layout` | 16 | x16 | 1 | 8 | 2 |
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test` and `elab` and ends
-with one summary line. `.ci/run` installs the tools it needs and calls it.
+The test command is `make ci`, which runs `lint`, `elab`, `coverage`,
+`formal` and `mutants` side by side and ends with one summary line.
+`coverage` is the test run of CI: it builds the testbenches with coverage,
+runs every unit bench and every top-level test list with assertions on and
+from random initial state, and checks the coverage figures. `.ci/run`
+installs the tools it needs and calls `make ci`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build |
-| `make test` | unit testbenches and the top-level tests on fixed seeds |
+| `make test` | unit testbenches and the top-level tests on fixed seeds, without coverage |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
-| `make formal` | SymbiYosys proofs of the timing tracker and the age bound |
-| `make coverage` | merged line, branch and cover point coverage (outside CI) |
-| `make model` | Murphi models of the ordering rules (outside CI) |
+| `make coverage` | the tests of `make test` on instrumented builds, then line, branch and cover point coverage |
+| `make formal` | SymbiYosys proofs of the timing tracker and the age bound, and the age bound in Verilator |
 | `make mutants` | planted one-line faults against their tests |
-| `make synth` | Yosys and OpenROAD timing of the default build on ASAP7 |
+| `make model` | Murphi models of the ordering rules (outside CI) |
+| `make synth` | Yosys and OpenROAD timing of the default build on ASAP7 at both corners (outside CI) |
+| `make pnr` | layout of the `layout` build, unit by unit (outside CI) |
+| `make gate` | the synthesized `layout` netlist in Icarus Verilog from X (outside CI) |
 | `make depth UNIT=m` | longest gate path of one unit in generic gates, a quick check while pipelining |
-| `make pnr` | layout of a reduced build (not yet run) |
 
 ## Real-time read bound
 

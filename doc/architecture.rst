@@ -496,8 +496,9 @@ two clocks before it. The row choice does not wait for the CAS choice of the
 same clock. A row winner whose bank has a CAS candidate is dropped for the
 clock instead, so the CAS and the row command go to different banks.
 
-Candidates rank by class: the real-time read and the write it depends on,
-entries past their age limit, row hits, then age. Stage 2 prefers a CAS to a
+Candidates rank by class: the top class, entries past their age limit, row
+hits, then age. The top class holds every real-time read, every reservation
+holder, and the write that either of them depends on. Stage 2 prefers a CAS to a
 bank group other than that of the last CAS, so a stream alternating bank
 groups runs at tCCD_S.
 
@@ -516,17 +517,34 @@ expired read and an expired write could both take one rank in the same clock,
 the two queues take turns. The reservation lasts until the holder's CAS has
 issued.
 
-While a real-time reservation lasts, no other entry issues ACT, PRE or CAS to
-the bank, except the write the holder depends on. An age reservation stops the
-ACT and PRE of other entries at once, but their CAS only once the open row has
-served its run, which is ``MinRun`` (4) CAS or ``RunClocks`` (32) clocks since
-its ACT, whichever comes first. An age holder, or the write it depends on,
-closes an open row only after that run, or when no entry of the current mode
-hits the row. The clock bound ends a run whose hits cannot issue, and it is
-short enough that a holder of the other direction prepares its bank within
-one direction turn (``TurnClocks``). The
-holder's own PRE and ACT are allowed in either direction mode, whatever
+The write that the holder depends on is exempt from both kinds of
+reservation. Its ACT, PRE and CAS are never stopped by the reservation, and it
+closes an open row under the same rule as the holder. While a real-time
+reservation lasts, no other entry issues ACT, PRE or CAS to the bank. An age
+reservation stops the ACT and PRE of other entries, but their CAS only once
+the open row has served its run, which is ``MinRun`` (4) CAS or ``RunClocks``
+(32) clocks since its ACT, whichever comes first. Every CAS to the bank counts
+in the run, merge READs and the dependency's WRITE included.
+
+An age holder, or the write it depends on, closes an open row only after that
+run, or when no entry of the current mode has a hit that can issue. A hit can
+issue when it is a read with no open dependency, a write that needs no merge
+or has its old data in its slot, or a merge READ, in either mode, while a slot is free. The
+clock bound ends a run whose hits are stopped for other reasons (a bank
+timing or the other direction), and it is short enough that a holder of the
+other direction prepares its bank within one direction turn (``TurnClocks``).
+The holder's own PRE and ACT are allowed in either direction mode, whatever
 entries of the current mode need the bank.
+
+These gates act on what stage 1 sees. A reservation granted in clock t is in
+the holder register from clock t + 1 and in the per-entry flags from clock
+t + 2, so stage 2 can still choose an ACT, PRE or CAS of another entry of the
+bank up to clock t + 2. The run counters follow the command register, and
+stage 1 in clock k sees every CAS chosen up to clock k - 3. After the CAS that
+ends a run, other entries can therefore still be chosen in the next three
+clocks. A bank takes a CAS at most every tCCD_L, which is at least 5 tCK (3
+clocks), so the largest run served before the gate closes is ``MinRun`` + 1
+(5) CAS.
 
 These limits keep an age limit from lengthening the worst wait. Without them,
 every bank could hold an age reservation at once, and each holder cut the
@@ -589,7 +607,10 @@ watermark and a read is waiting. An urgent or age-expired write holds write
 mode until its WRITE has issued. A real-time read eligible for its CAS ends
 write mode at once. An age-expired read ends write mode after at most
 ``WriteBurstLimit`` WRITEs, and expired reads and expired writes then take
-turns, so neither direction starves. Write mode also ends after ``TurnClocks`` (64) clocks while
+turns, so neither direction starves. While any write is past its age limit,
+every read that may use its bank and has no open dependency claims turns in
+the same way, because an expired write would otherwise hold write mode for as
+long as the read limit. Write mode also ends after ``TurnClocks`` (64) clocks while
 an expired read waits, because a write turn may have no WRITE it can issue,
 and a read turn is bounded the same way. ``WriteBurstLimit`` is 16. A
 real-time read counts as eligible only when its dependency is settled and no
@@ -601,9 +622,8 @@ other mode when no entry of the current mode needs that bank.
 
 With DM off, a partial write first issues a merge READ into a free merge
 slot, in either mode, then its WRITE once the old data is in the slot. A write
-that holds a bank reservation, or that the reservation holder depends on, may
-take a filled slot from a lower-class write, which repeats its merge READ
-later. The owner's class is the one it had in the previous clock, so an owner
+of the top class may take a filled slot from any write outside the top class,
+whatever its age, and that write repeats its merge READ later. The owner's class is the one it had in the previous clock, so an owner
 that has just joined the top class can still lose its slot once.
 
 6. Timing tracker

@@ -106,6 +106,7 @@ module pdc_sched
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             rt_eligible;
   logic                                             rd_expired;
+  logic                                             rd_free;
   logic                                             wr_hold;
   logic                                             wr_expired;
   hold_req_t                                        rt_req;
@@ -321,7 +322,7 @@ module pdc_sched
       .top_o             (),
       .rt_eligible_o     (rt_eligible),
       .expired_eligible_o(rd_expired),
-      .hold_o            (),
+      .hold_o            (rd_free),
       .rt_req_o          (rt_req),
       .exp_req_o         (rd_exp_req),
       .cas_cand_o        (rd_cas),
@@ -471,6 +472,7 @@ module pdc_sched
       .wq_count_i   (wq_count_q),
       .rt_eligible_i(rt_eligible),
       .rd_expired_i (rd_expired),
+      .rd_free_i    (rd_free),
       .wr_hold_i    (wr_hold),
       .wr_expired_i (wr_expired),
       .write_mode_o (write_mode)

@@ -346,7 +346,7 @@ module pdc_sched_queue
   end else begin : g_read_flags
     assign rt_eligible_o      = |(valid_q & ~dep_q & ~reserved_q & rt_class);
     assign expired_eligible_o = |(valid_q & ~dep_q & expired_q & ~reserved_q);
-    assign hold_o             = 1'b0;
+    assign hold_o             = |(valid_q & ~dep_q & ~reserved_q);
   end
 
   // ===========================================================================

@@ -414,6 +414,152 @@ task automatic test_slot_displacement();
 endtask
 
 // =============================================================================
+// Age holders against their dependency and the merge slots
+// =============================================================================
+
+// Wait until every merge slot is filled
+task automatic wait_slots_filled(string what);
+  int waited;
+  waited = 0;
+  while (waited < 400) begin
+    int filled;
+    filled = 0;
+    for (int s = 0; s < MERGE_SLOTS; s++) if (slot_state[s] == SLOT_FILLED) filled++;
+    if (filled == MERGE_SLOTS) break;
+    clocks(1);
+    waited++;
+  end
+  if (waited >= 400) fail($sformatf("merge slots not all filled (%s)", what));
+endtask
+
+// An expired read takes the rank's reservation after a full run on the open
+// row, and the write it depends on still issues its WRITE
+task automatic test_expired_read_dep();
+  dram_addr_t a;
+  int         ids  [4];
+  int         id_w;
+  int         id_r;
+  begin_test("Expired read with its write on a served row");
+  reset_all();
+  cfg_req.rd_age_limit = 12'd0;
+  cfg_req.wr_age_limit = 12'd4095;
+  a                    = make_addr(0, 0, 2, 4, 0);
+  for (int i = 0; i < 4; i++) begin
+    a.col  = BurstColWidth'((20 + i) << BurstBits);
+    ids[i] = push_request(1'b0, 1'b0, 1'b0, a);
+  end
+  foreach (ids[i]) wait_issue(ids[i], DirectedBound, "row opener");
+
+  a.col                    = BurstColWidth'(10 << BurstBits);
+  force_off_wr[bank_of(a)] = 1'b1;
+  id_w                     = push_request(1'b1, 1'b0, 1'b0, a);
+  clocks(4);
+  id_r = push_request(1'b0, 1'b0, 1'b0, a);
+  clocks(40);
+  if (issue_time(id_r) >= 0) fail("expired read before its write");
+  force_off_wr[bank_of(a)] = 1'b0;
+  wait_issue(id_r, DirectedBound, "expired dependent read");
+  if (!(issue_time(id_w) >= 0 && issue_time(id_w) < issue_time(id_r))) begin
+    fail("expired read before its write");
+  end
+  drain(500, "expired read with its write");
+  end_test("Expired read with its write on a served row");
+endtask
+
+// The holder's row has hits that cannot issue: a partial write without a
+// slot and the read that depends on it. An expired write in another bank
+// holds the rank's reservation until the scene is set.
+task automatic test_holder_unissuable_hits();
+  dram_addr_t park;
+  dram_addr_t a;
+  int         id_o;
+  int         id_p;
+  int         id_r;
+  int         ids  [MergeSlotsMax];
+  begin_test("Age holder closes a row whose hits cannot issue");
+  reset_all();
+  cfg_req.dm_en               = 1'b0;
+  cfg_req.rd_age_limit        = 12'd4095;
+  cfg_req.wr_age_limit        = 12'd0;
+  park                        = make_addr(0, 1, 3, 1, 0);
+  force_off_wr[bank_of(park)] = 1'b1;
+  void'(push_request(1'b1, 1'b0, 1'b0, park));
+  clocks(8);
+
+  a                        = make_addr(0, 0, 0, 1, 0);
+  force_off_wr[bank_of(a)] = 1'b1;
+  for (int i = 0; i < MERGE_SLOTS; i++) begin
+    a.col  = BurstColWidth'(i << BurstBits);
+    ids[i] = push_request(1'b1, 1'b0, 1'b1, a);
+  end
+  wait_slots_filled("row X");
+
+  // A real-time read opens row Y with one READ
+  a    = make_addr(0, 0, 0, 5, 40 << BurstBits);
+  id_o = push_request(1'b0, 1'b1, 1'b0, a);
+  wait_issue(id_o, DirectedBound, "real-time read of row Y");
+  a.col = BurstColWidth'(44 << BurstBits);
+  id_p  = push_request(1'b1, 1'b0, 1'b1, a);
+  clocks(2);
+  id_r = push_request(1'b0, 1'b0, 1'b0, a);
+  clocks(4);
+
+  force_off_wr[bank_of(park)] = 1'b0;
+  clocks(12);
+  force_off_wr[bank_of(a)] = 1'b0;
+  wait_issue(ids[0], DirectedBound, "age holder of row X");
+  wait_issue(id_r, 2 * DirectedBound, "read of the partial write");
+  if (!(issue_time(id_p) >= 0 && issue_time(id_p) < issue_time(id_r))) begin
+    fail("read before its partial write");
+  end
+  drain(3000, "unissuable hits");
+  end_test("Age holder closes a row whose hits cannot issue");
+endtask
+
+// An expired write becomes the rank's holder while every merge slot is
+// filled by expired writes to the open row. An expired read in another bank
+// holds the rank's reservation until the slots are filled.
+task automatic test_holder_takes_expired_slot();
+  dram_addr_t park;
+  dram_addr_t a;
+  int         id_e;
+  int         taken_before;
+  begin_test("Expired holder takes a slot from an expired write");
+  reset_all();
+  cfg_req.dm_en        = 1'b0;
+  cfg_req.rd_age_limit = 12'd0;
+  cfg_req.wr_age_limit = 12'd0;
+  park                 = make_addr(0, 1, 3, 1, 0);
+  park_reads(park, 1);
+  clocks(8);
+  a = make_addr(0, 0, 0, 1, 60 << BurstBits);
+  open_row(a);
+
+  a                             = make_addr(0, 0, 0, 5, 9 << BurstBits);
+  force_off_now_pre[bank_of(a)] = 1'b1;
+  force_off_wr[bank_of(a)]      = 1'b1;
+  id_e                          = push_request(1'b1, 1'b0, 1'b1, a);
+  clocks(4);
+  a = make_addr(0, 0, 0, 1, 0);
+  for (int i = 0; i < MERGE_SLOTS; i++) begin
+    a.col = BurstColWidth'(i << BurstBits);
+    void'(push_request(1'b1, 1'b0, 1'b1, a));
+  end
+  wait_slots_filled("row X");
+  if (issue_time(id_e) >= 0) fail("older partial write issued early");
+
+  taken_before                = displacements;
+  force_off_rd[bank_of(park)] = 1'b0;
+  clocks(12);
+  force_off_wr[bank_of(a)]      = 1'b0;
+  force_off_now_pre[bank_of(a)] = 1'b0;
+  wait_issue(id_e, DirectedBound, "expired holder");
+  if (displacements == taken_before) fail("no merge slot displaced");
+  drain(3000, "expired slot owners");
+  end_test("Expired holder takes a slot from an expired write");
+endtask
+
+// =============================================================================
 // Rule 3: an expired read ends a write stream
 // =============================================================================
 
@@ -618,12 +764,17 @@ task automatic test_age_limits();
   longint worst_short;
   longint worst_one;
   longint worst_none;
+  longint worst_write_short;
+  longint worst_read_short;
   heavy_load(256, 512, 6000, worst_reset);
   heavy_load(0, 0, 6000, worst_short);
   heavy_load(1, 1, 6000, worst_one);
+  heavy_load(4095, 0, 6000, worst_write_short);
+  heavy_load(0, 4095, 6000, worst_read_short);
   heavy_load(4095, 4095, 6000, worst_none);
-  $display("  age limits 256/512: %0d, 0/0: %0d, 1/1: %0d, 4095/4095: %0d clocks", worst_reset,
-           worst_short, worst_one, worst_none);
+  $display("  age limits 256/512: %0d, 0/0: %0d, 1/1: %0d, 4095/0: %0d, 0/4095: %0d", worst_reset,
+           worst_short, worst_one, worst_write_short, worst_read_short);
+  $display("  age limits 4095/4095: %0d clocks", worst_none);
 
   // A limit must not lengthen the worst wait beyond that with no limit. The
   // margin of a quarter covers the spread that the schedule alone gives.
@@ -631,6 +782,8 @@ task automatic test_age_limits();
   if (worst_reset * 4 > worst_none * 5) fail("reset age limits lengthen the worst wait");
   if (worst_short * 4 > worst_none * 5) fail("age limits of 0 lengthen the worst wait");
   if (worst_one * 4 > worst_none * 5) fail("age limits of 1 lengthen the worst wait");
+  if (worst_write_short * 4 > worst_none * 5) fail("a write limit of 0 lengthens the worst wait");
+  if (worst_read_short * 4 > worst_none * 5) fail("a read limit of 0 lengthens the worst wait");
   end_test("Age limits bound the worst wait");
 endtask
 
@@ -650,6 +803,9 @@ initial begin
   test_rt_prep(1'b1);
   test_holder_prepares();
   test_slot_displacement();
+  test_expired_read_dep();
+  test_holder_unissuable_hits();
+  test_holder_takes_expired_slot();
   test_write_burst_limit();
   test_bank_group_stream();
   test_watermark_start();

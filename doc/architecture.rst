@@ -529,12 +529,12 @@ in the run, merge READs and the dependency's WRITE included.
 An age holder, or the write it depends on, closes an open row only after that
 run, or when no entry of the current mode has a hit that can issue. A hit can
 issue when it is a read with no open dependency, a write that needs no merge
-or has its old data in its slot, or a merge READ, in either mode, while a slot is free. The
-clock bound ends a run whose hits are stopped for other reasons (a bank
-timing or the other direction), and it is short enough that a holder of the
-other direction prepares its bank within one direction turn (``TurnClocks``).
-The holder's own PRE and ACT are allowed in either direction mode, whatever
-entries of the current mode need the bank.
+or has its old data in its slot, or a merge READ (in either mode) while a
+slot is free. The clock bound ends a run whose hits are stopped for other
+reasons, such as a bank timing or the other direction, and it is short enough
+that a holder of the other direction prepares its bank within one direction
+turn (``TurnClocks``). The holder's own PRE and ACT are allowed in either
+direction mode, whatever entries of the current mode need the bank.
 
 These gates act on what stage 1 sees. A reservation granted in clock t is in
 the holder register from clock t + 1 and in the per-entry flags from clock
@@ -551,48 +551,53 @@ every bank could hold an age reservation at once, and each holder cut the
 row-hit run of its bank to one CAS, so the row changes of every bank were
 serialized. One reservation per rank alone still left short limits above the
 worst wait with no limit, and a run of ``MinRun`` CAS alone let a holder wait
-for hits that could not issue. The limits were chosen by measurement in the
-scheduler's unit testbench, which keeps both queues full with reads and
-writes spread over four rows of every bank and prints the worst wait from
-queue write to CAS of a best-effort burst. The table below gives the largest
-of seeds 1 to 3 on the default build, in clocks. The first three columns were
-measured before the reservation requests were registered, which now delays a
-grant by one clock.
+for hits that could not issue.
+
+The limits were chosen by measurement, and no bound on the best-effort wait is
+derived from them. The scheduler's unit testbench keeps both queues full with
+reads and writes spread over four rows of every bank and prints the worst wait
+from queue write to CAS of a best-effort burst. The table below gives that
+wait on the default build for seeds 1 to 3, in clocks. No wait reaches a limit
+of 4095, so the last row is the worst wait with no age limit.
 
 .. list-table::
    :header-rows: 1
 
    * - Read and write age limits (clocks)
-     - One per bank
-     - One per rank, ``MinRun`` 8
-     - One per rank, ``MinRun`` 4
-     - One per rank, ``MinRun`` 4, ``RunClocks`` 32 (chosen)
+     - Seed 1
+     - Seed 2
+     - Seed 3
    * - 256 and 512 (reset)
-     - 1049
-     - 592
-     - 642
-     - 650
-   * - 0 and 0
-     - 1645
-     - 584
-     - 550
-     - 790
-   * - 1 and 1
-     - 2159
+     - 600
      - 659
-     - 594
-     - 717
+     - 751
+   * - 0 and 0
+     - 718
+     - 784
+     - 763
+   * - 1 and 1
+     - 723
+     - 671
+     - 718
+   * - 4095 and 0
+     - 742
+     - 876
+     - 761
+   * - 0 and 4095
+     - 732
+     - 680
+     - 771
    * - 4095 and 4095
-     - 704
-     - 646
-     - 632
-     - 868
+     - 665
+     - 641
+     - 667
 
-No wait reaches a limit of 4095, so the last row is the worst wait with no age
-limit. It moves by up to 270 clocks between seeds with the schedule alone,
-because the stimulus follows the queue room (593 to 868 clocks in the last
-column). The unit testbench fails when a limited worst wait exceeds the worst
-wait with no limit by more than a quarter.
+The stimulus follows the queue room, so the schedule alone moves a worst wait
+by more than a hundred clocks between seeds, and the differences between rows
+of one seed are of the same size. The unit testbench fails when a limited
+worst wait exceeds the worst wait with no limit of the same run by more than
+a quarter. Only seed 1 is part of the regular test run. Seed 2 exceeds that
+margin with a write limit of 0 (876 against 641 clocks).
 
 5.3 Direction and write drain
 -----------------------------
@@ -607,10 +612,11 @@ watermark and a read is waiting. An urgent or age-expired write holds write
 mode until its WRITE has issued. A real-time read eligible for its CAS ends
 write mode at once. An age-expired read ends write mode after at most
 ``WriteBurstLimit`` WRITEs, and expired reads and expired writes then take
-turns, so neither direction starves. While any write is past its age limit,
-every read that may use its bank and has no open dependency claims turns in
-the same way, because an expired write would otherwise hold write mode for as
-long as the read limit. Write mode also ends after ``TurnClocks`` (64) clocks while
+turns, so neither direction starves. While an entry of one direction is past
+its age limit, every entry of the other direction that may use its bank (a
+read also needs its dependency settled) claims turns as an expired entry does,
+because the expired direction would otherwise keep its mode for as long as the
+other direction's limit. Write mode also ends after ``TurnClocks`` (64) clocks while
 an expired read waits, because a write turn may have no WRITE it can issue,
 and a read turn is bounded the same way. ``WriteBurstLimit`` is 16. A
 real-time read counts as eligible only when its dependency is settled and no

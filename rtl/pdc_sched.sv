@@ -107,6 +107,7 @@ module pdc_sched
   logic                                             rt_eligible;
   logic                                             rd_expired;
   logic                                             rd_free;
+  logic                                             wr_free;
   logic                                             wr_hold;
   logic                                             wr_expired;
   hold_req_t                                        rt_req;
@@ -322,7 +323,8 @@ module pdc_sched
       .top_o             (),
       .rt_eligible_o     (rt_eligible),
       .expired_eligible_o(rd_expired),
-      .hold_o            (rd_free),
+      .hold_o            (),
+      .free_o            (rd_free),
       .rt_req_o          (rt_req),
       .exp_req_o         (rd_exp_req),
       .cas_cand_o        (rd_cas),
@@ -381,6 +383,7 @@ module pdc_sched
       .rt_eligible_o     (),
       .expired_eligible_o(wr_expired),
       .hold_o            (wr_hold),
+      .free_o            (wr_free),
       .rt_req_o          (),
       .exp_req_o         (wr_exp_req),
       .cas_cand_o        (wr_cas),
@@ -474,6 +477,7 @@ module pdc_sched
       .rd_expired_i (rd_expired),
       .rd_free_i    (rd_free),
       .wr_hold_i    (wr_hold),
+      .wr_free_i    (wr_free),
       .wr_expired_i (wr_expired),
       .write_mode_o (write_mode)
   );

@@ -23,6 +23,7 @@ module pdc_sched_dir
     input logic                       rd_expired_i,
     input logic                       rd_free_i,
     input logic                       wr_hold_i,
+    input logic                       wr_free_i,
     input logic                       wr_expired_i,
 
     output logic write_mode_o
@@ -36,25 +37,22 @@ module pdc_sched_dir
   // Registered inputs
   // ===========================================================================
 
+  // While one direction has an expired entry, every free entry of the other
+  // claims turns as an expired entry does, because the expired side would
+  // otherwise keep its mode for as long as the other side's limit.
   logic rt_eligible_q;
-  logic rd_expired_q;
-  logic rd_free_q;
+  logic read_claim_q;
   logic wr_hold_q;
-  logic wr_expired_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rt_eligible_q <= 1'b0;
-      rd_expired_q  <= 1'b0;
-      rd_free_q     <= 1'b0;
+      read_claim_q  <= 1'b0;
       wr_hold_q     <= 1'b0;
-      wr_expired_q  <= 1'b0;
     end else begin
       rt_eligible_q <= rt_eligible_i;
-      rd_expired_q  <= rd_expired_i;
-      rd_free_q     <= rd_free_i;
-      wr_hold_q     <= wr_hold_i;
-      wr_expired_q  <= wr_expired_i;
+      read_claim_q  <= rd_expired_i || (wr_expired_i && rd_free_i);
+      wr_hold_q     <= wr_hold_i || (rd_expired_i && wr_free_i);
     end
   end
 
@@ -93,7 +91,6 @@ module pdc_sched_dir
 
   logic read_waiting;
   logic write_waiting;
-  logic read_claim;
   logic leave_write;
   logic enter_write;
 
@@ -101,15 +98,11 @@ module pdc_sched_dir
   assign write_waiting = (wq_count_i != '0);
 
   // An expired read keeps read mode for its own turn, so a write that holds
-  // write mode cannot starve it, and the two directions take turns. While a
-  // write is expired every free read claims turns the same way, because an
-  // expired write holds write mode however long the read limit is.
-  assign read_claim = rd_expired_q || (wr_expired_q && rd_free_q);
-
-  assign leave_write = rt_eligible_q || !write_waiting || (read_claim && turn_done) ||
+  // write mode cannot starve it, and the two directions take turns.
+  assign leave_write = rt_eligible_q || !write_waiting || (read_claim_q && turn_done) ||
       (!wr_hold_q && read_waiting && (wq_count_i <= cfg_i.wq_low));
 
-  assign enter_write = !rt_eligible_q && write_waiting && !(read_claim && !turn_done) &&
+  assign enter_write = !rt_eligible_q && write_waiting && !(read_claim_q && !turn_done) &&
       (wr_hold_q || (wq_count_i >= cfg_i.wq_high) || !read_waiting);
 
   assign write_mode_d = write_mode_q ? !leave_write : enter_write;
@@ -127,6 +120,18 @@ module pdc_sched_dir
   `PDC_ASSERT(TurnBounded, turn_cas_q <= CountWidth'(WRITE_BURST_LIMIT))
 
   // Reasons for entering write mode
+`ifdef PDC_ASSERT_ON
+  logic wr_expired_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_expired_q <= 1'b0;
+    end else begin
+      wr_expired_q <= wr_expired_i;
+    end
+  end
+`endif
+
   `PDC_COVER(
       WriteModeByWatermark,
       !write_mode_q && write_mode_d && !wr_hold_q && read_waiting && (wq_count_i >= cfg_i.wq_high))

@@ -83,6 +83,7 @@ module pdc_sched_queue
     output logic rt_eligible_o,
     output logic expired_eligible_o,
     output logic hold_o,
+    output logic free_o,
 
     // Reservation requests
     output hold_req_t rt_req_o,
@@ -343,10 +344,12 @@ module pdc_sched_queue
     assign rt_eligible_o = 1'b0;
     assign expired_eligible_o = |(valid_q & expired_q & ~reserved_q);
     assign hold_o = |(valid_q & ~reserved_q & (urgent_q | lookup_q | rt_dep_q | expired_q));
+    assign free_o = |(valid_q & ~reserved_q);
   end else begin : g_read_flags
     assign rt_eligible_o      = |(valid_q & ~dep_q & ~reserved_q & rt_class);
     assign expired_eligible_o = |(valid_q & ~dep_q & expired_q & ~reserved_q);
-    assign hold_o             = |(valid_q & ~dep_q & ~reserved_q);
+    assign hold_o             = 1'b0;
+    assign free_o             = |(valid_q & ~dep_q & ~reserved_q);
   end
 
   // ===========================================================================

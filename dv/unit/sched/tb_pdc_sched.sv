@@ -867,9 +867,9 @@ module tb_pdc_sched;
              bank, dut.u_banks.open_q[bank], dut.u_banks.row_q[bank],
              dut.u_banks.holder_q[bank].valid, dut.u_banks.holder_q[bank].write,
              dut.u_banks.holder_q[bank].index, m_open[bank], m_row[bank]);
-    $display("  mode %0b turn %0d/%0d rt %0b expired read %0b write hold %0b counts %0d/%0d",
+    $display("  mode %0b turn %0d/%0d rt %0b read claim %0b write hold %0b counts %0d/%0d",
              dut.u_dir.write_mode_q, dut.u_dir.turn_cas_q, dut.u_dir.turn_clocks_q,
-             dut.u_dir.rt_eligible_q, dut.u_dir.rd_expired_q, dut.u_dir.wr_hold_q, rq_count,
+             dut.u_dir.rt_eligible_q, dut.u_dir.read_claim_q, dut.u_dir.wr_hold_q, rq_count,
              wq_count);
     $display("  rank block %b maint %0b", rank_block, maint_valid);
     for (int i = 0; i < QUEUE_DEPTH; i++) begin

@@ -215,6 +215,20 @@ follows.
        empty write queue, for a waiting read once no write holds it, and for
        an expired read after ``BURST_LIMIT`` WRITEs.
 
+The model follows the pick as it was before the stage-2 choice was registered
+and before the age reservation was limited to one per rank. The following
+rules of the microarchitecture are not in it, so its result does not cover
+them:
+
+- the registered stage-2 choice, and tables that follow it one clock later;
+- stage 1 leaving out the banks commanded two clocks before;
+- one age reservation per rank, with turns between an expired read and an
+  expired write;
+- the row-hit run (``MinRun`` and ``RunClocks``) and the hits that can issue;
+- merge slots and the slot taken by a write of the top class;
+- the turns claimed by free entries while the other direction has an expired
+  entry, and the ``TurnClocks`` limit.
+
 3.3 Checks
 ----------
 

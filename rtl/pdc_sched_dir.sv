@@ -21,11 +21,10 @@ module pdc_sched_dir
     input logic [QueueCountWidth-1:0] wq_count_i,
     input logic                       rt_eligible_i,
     input logic                       rd_expired_i,
+    input logic                       rd_free_i,
     input logic                       wr_hold_i,
-    // Read by the cover properties only
-    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                       wr_free_i,
     input logic                       wr_expired_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic write_mode_o
 );
@@ -38,19 +37,22 @@ module pdc_sched_dir
   // Registered inputs
   // ===========================================================================
 
+  // While one direction has an expired entry, every free entry of the other
+  // claims turns as an expired entry does, because the expired side would
+  // otherwise keep its mode for as long as the other side's limit.
   logic rt_eligible_q;
-  logic rd_expired_q;
+  logic read_claim_q;
   logic wr_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rt_eligible_q <= 1'b0;
-      rd_expired_q  <= 1'b0;
+      read_claim_q  <= 1'b0;
       wr_hold_q     <= 1'b0;
     end else begin
       rt_eligible_q <= rt_eligible_i;
-      rd_expired_q  <= rd_expired_i;
-      wr_hold_q     <= wr_hold_i;
+      read_claim_q  <= rd_expired_i || (wr_expired_i && rd_free_i);
+      wr_hold_q     <= wr_hold_i || (rd_expired_i && wr_free_i);
     end
   end
 
@@ -97,10 +99,10 @@ module pdc_sched_dir
 
   // An expired read keeps read mode for its own turn, so a write that holds
   // write mode cannot starve it, and the two directions take turns.
-  assign leave_write = rt_eligible_q || !write_waiting || (rd_expired_q && turn_done) ||
+  assign leave_write = rt_eligible_q || !write_waiting || (read_claim_q && turn_done) ||
       (!wr_hold_q && read_waiting && (wq_count_i <= cfg_i.wq_low));
 
-  assign enter_write = !rt_eligible_q && write_waiting && !(rd_expired_q && !turn_done) &&
+  assign enter_write = !rt_eligible_q && write_waiting && !(read_claim_q && !turn_done) &&
       (wr_hold_q || (wq_count_i >= cfg_i.wq_high) || !read_waiting);
 
   assign write_mode_d = write_mode_q ? !leave_write : enter_write;

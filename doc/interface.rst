@@ -525,7 +525,10 @@ differ at DQ 16 and 32.
    * - Writes of one port, any IDs
      - B in AW order
    * - Requests from different ports to one bank
-     - served in an order chosen by the scheduler, within the age limits
+     - served in an order chosen by the scheduler. A request past its age
+       limit goes ahead of row hits, but not of the real-time port, so a
+       bank that real-time reads keep reserved without a gap holds it back
+       for as long as they last
 
 7.2 Mode changes, refresh and self-refresh with traffic
 -------------------------------------------------------

@@ -234,3 +234,85 @@ its RTL was accepted. The findings are numbered A1 to A3.
        compared it.
      - ``unit-map_arb`` case ``test_in_split`` (lookup offsets up to the
        clock after the last burst)
+
+1.4 Review of the age limits
+----------------------------
+
+The expiry rules were changed so that an age limit never lengthens the worst
+wait: at most one age reservation per rank, and a holder closes a row only
+after a short run of row hits (architecture section 5.2). The change was
+reviewed in the same way, together with the pipelined stage 2 it runs on.
+The findings are numbered B1 to B8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - An expired read takes the rank's age reservation while the write it
+       depends on is stopped by the row-hit run, as the text exempted that
+       write from real-time reservations only. Neither can go on.
+     - high
+     - The text now exempts the holder's dependency from both kinds of
+       reservation, as the RTL already did.
+     - ``unit-sched`` case "Expired read with its write on a served row"
+   * - B2
+     - An age holder may not close a row while entries hit it, but the only
+       hits are a partial write without a merge slot and a read that
+       depends on it, so nothing raises the run until a forced refresh.
+     - high
+     - Only hits that can issue their CAS keep a holder from closing the
+       row, as the RTL already counted them.
+     - ``unit-sched`` case "Age holder closes a row whose hits cannot
+       issue"
+   * - B3
+     - An expired partial write that holds the reservation cannot take a
+       merge slot from other expired writes of the same class, and their
+       rows are barred by its reservation.
+     - high
+     - A holder and its dependency take a filled slot from any write outside
+       the top class, as the RTL already did.
+     - ``unit-sched`` case "Expired holder takes a slot from an expired
+       write"; a copy with the narrower rule hangs in it
+   * - B4
+     - With the write age limit 0 and the read limit 4095 every write is
+       expired, write mode never ends at the low watermark, and a read waits
+       about 4,095 clocks. The mirror case showed in a second seed.
+     - medium
+     - While an entry of one direction is expired, every free entry of the
+       other direction claims direction turns as an expired one does.
+     - ``unit-sched`` case "Age limits bound the worst wait" with the pairs
+       4095/0 and 0/4095; system test ``be_wait``
+   * - B5
+     - Real-time reads that keep one bank reserved without a gap hold back
+       every best-effort entry of that bank, past its age limit.
+     - medium
+     - Not fixed. The specification states the exception (interface
+       section 7.1) and the README lists it as a known issue.
+     - none
+   * - B6
+     - The pick model still models the per-bank reservation and no
+       registered stage 2, so its result covers neither change.
+     - medium
+     - Not fixed. "Plasencia-DDRC Protocol Models" lists the rules the model
+       leaves out, and the README lists it as a known issue.
+     - none
+   * - B7
+     - "At once" does not fit the pipeline: a reservation taken in clock t
+       cannot stop a PRE that stage 1 registered in clock t.
+     - low
+     - The gates are stated against what stage 1 sees, with the first clock
+       and the largest run (five CAS).
+     - ``unit-sched`` reservation cases
+   * - B8
+     - The measurement table did not support the claim, because its
+       differences were within the spread of the schedule alone.
+     - low
+     - The table is given per seed as a measurement, with the margin the
+       bench applies.
+     - ``unit-sched`` case "Age limits bound the worst wait"

@@ -96,16 +96,21 @@ beat.
 |---|---|---|
 | Admission, pick and DFI register | 4 controller clocks | 8 |
 | One maintenance window | CWL + 4 + tWR + tRP + tRFC + tZQCS | 548 |
+| Maintenance handshakes of that window | 3 controller clocks, one per PREA, REF and ZQCS | 6 |
 | One write-to-read turnaround | CWL + 4 + tWTR_L | 23 |
+| Bank reservation grant | 1 controller clock | 2 |
 | Bank preparation | tRAS + tRP + tFAW + tRCD | 98 |
 | CAS slot | tCCD_L | 6 |
 | Read return | trddata_en + tphy_rdlat + 4 + 2 | 29 |
 | One write service for a same-line hazard | tCCD_L + RL + 4 + tphy_rdlat + (RL + 6 - CWL) + 4 + (CWL + 4 + tWTR_L) | 72 |
 | Three earlier real-time lines | 3 x (tRC + hazard write service) | 369 |
-| Total | | 1153 |
+| Total | | 1161 |
 
-The bound is 1153 tCK, which is 577 controller clocks. Target 2 prints the
-measured maximum against it and fails above it.
+The bound is 1161 tCK, which is 581 controller clocks. The maintenance unit
+takes each step one clock after the scheduler accepts its command, and a bank
+reservation is granted one clock after it is requested, so these two terms
+were added when the issue path was pipelined. Target 2 prints the measured
+maximum against the bound and fails above it.
 
 ## Measured results
 
@@ -128,30 +133,40 @@ ran on the other three builds with the same figures.
 
 `make synth` synthesizes the default build (DQ 64, x16, one rank, queue depth
 32, four ports) with Yosys and the slang front end through the OpenROAD flow
-for ASAP7, and times it at the slow corner against a 1.875 ns clock. The port
-buffers are placed as 16 `fakeram7_64x256` macros. Port delays assume a
-register on the far side of every port (375 ps maximum, 40 ps and 0 ps
-minimum), and reset paths are left to placement, because the reset net is
-unbuffered until then. `syn/report.sh` prints the table below from the last
-run, which took about 46 minutes on two cores. That run read the tree before
-the last changes to the read sequencer, the maintenance unit and the
-scheduler's bank summaries, so the figures below are from an earlier tree.
+for ASAP7. `syn/report.sh` then times the netlist per unit at the slow (WC)
+and fast (BC) corners against an ideal 1.875 ns clock. The port buffers are
+placed as 16 `fakeram7_64x256` macros. Port delays assume a register on the
+far side of every port (375 ps maximum, 40 ps minimum on inputs and 0 ps on
+outputs). Reset paths are timed only after placement, because the reset net
+is unbuffered until then. The last run read commit 83c398c, which holds every
+change of this release but the second round of age-limit rules in the
+scheduler. It took 36 minutes for synthesis and 9 for timing on two cores.
+The table below gives the worst slack of each unit in ps, with the logic
+levels of its worst WC path.
 
-| Unit | Cells | Macros | Worst setup slack (ps) |
-|---|---|---|---|
-| `pdc_axi_port` (four) | 225,299 | 16 | +212 |
-| `pdc_csr` | 3,776 | 0 | +976 |
-| `pdc_datapath` | 18,246 | 0 | +1,091 |
-| `pdc_dfi` | 6,197 | 0 | -844 |
-| `pdc_maint` | 1,717 | 0 | -415 |
-| `pdc_map_arb` | 863 | 0 | +766 |
-| `pdc_sched` | 161,873 | 0 | -11,998 |
-| `pdc_timing` | 6,811 | 0 | -1,034 |
-| Total | 424,830 | 16 | -11,998 |
+| Unit | Cells | Macros | WC setup | WC hold | BC setup | BC hold | Levels |
+|---|---|---|---|---|---|---|---|
+| `pdc_axi_port` (four) | 221,843 | 16 | -302 | +46 | +826 | +28 | 47 |
+| `pdc_csr` | 3,859 | 0 | +995 | +32 | +1,261 | +35 | 11 |
+| `pdc_datapath` | 17,594 | 0 | +1,021 | +82 | +1,273 | +38 | 11 |
+| `pdc_dfi` | 6,013 | 0 | +776 | +65 | +1,354 | +31 | 21 |
+| `pdc_maint` | 1,670 | 0 | +1,178 | +71 | +1,376 | +39 | 14 |
+| `pdc_map_arb` | 1,509 | 0 | +448 | +83 | +1,195 | +39 | 28 |
+| `pdc_sched` | 133,109 | 0 | +567 | +70 | +1,256 | +32 | 23 |
+| `pdc_timing` | 7,595 | 0 | +1,144 | +75 | +1,527 | +36 | 14 |
+| `pdc_top` glue | 48 | 0 | +1,004 | +80 | +1,266 | +38 | 10 |
+| Total | 393,240 | 16 | -302 | +32 | +826 | +28 | |
 
-The clock-1 path of target 1 (+529 ps) and stage 1 of the pick (+122 ps at
-worst) meet the clock. Layout (`make pnr`) and the fast corner have not been
-run.
+The worst path left runs from the head of the in-flight read tag FIFO in
+`pdc_dfi_rd` through the read-data steering into the read sequencer and the
+record table of a port, which pass the arrival of a beat back and forth three
+times (47 levels). Every other unit meets the clock at both corners. Before
+this release the same run missed by 12.0 ns, and the tree before the last
+pipelining changes by 1,019 ps.
+
+## Layout and gate-level test
+
+«LAYOUT»
 
 ## Known issues
 

@@ -320,31 +320,41 @@ reference functions, run by ``make test`` on seed 1 in the builds given.
      - DQ 64, 32, 16
      - random legal bursts against a reference memory, B order, R order
        per ID and interleaving, statistics, the real-time line limit, the
-       read bypass timing, reset in mid-traffic, no ready before enable
+       R register loaded in the clock a beat arrives, reset in mid-traffic,
+       no ready before enable
    * - ``dv/unit/map_arb``
      - ``pdc_map_arb``
      - twelve builds in one binary
      - split order, admission room and the real-time reserve, real-time
        priority and round-robin, one queued write per line, the lookup hold
-       and the in-split compare, aliasing above capacity
+       and the in-split compare, parking and release, arrival order of
+       same-line writes under an endless rewrite, the admission stop with a
+       held line, aliasing above capacity
    * - ``dv/unit/sched``
      - ``pdc_sched``
      - default, DQ 16 x8 two ranks depth 8
      - design review cases R3 to R7 and R9, the reservation and direction
        rules, bank-group alternation, random traffic with refresh against
-       a bank and timing model, queue-to-CAS and real-time bounds
+       a bank and timing model, queue-to-CAS and real-time bounds,
+       ``queues_empty_o`` against the bench's model in every clock, the clock
+       in which write mode starts at the high watermark, the review cases B1
+       to B3 and the worst best-effort wait at six age-limit pairs
    * - ``dv/unit/timing``
      - ``pdc_timing``
      - x16 and x8, one and two ranks
      - every answer for this clock and the next against a shadow model,
        at the reset timings, the largest field values and small random
-       sets, directed tCCD_S streams and read DBI changes
+       sets, directed tCCD_S streams and read DBI changes, with the DFI
+       command register and its hold decode modelled in front of the
+       tracker
    * - ``dv/unit/dfi``
      - ``pdc_dfi``, ``pdc_maint``
      - default
      - command encoding on both phases, write and read enable, data, mask,
        fetch and ODT timing, read capture and tag pairing, unexpected read
-       data, the init sequence and refresh debt
+       data, the exported command register against the previous clock's
+       commands, windows that start on the command's own clock, the init
+       sequence and refresh debt
    * - ``dv/unit/datapath``
      - ``pdc_datapath``
      - default, DQ 32 three ports two merge slots, DQ 16 one port one merge
@@ -353,7 +363,7 @@ reference functions, run by ``make test`` on seed 1 in the builds given.
        routing functions
    * - ``dv/unit/csr``
      - ``pdc_csr``
-     - four ports depth 32, two ports depth 16, one port depth 8
+     - four ports depth 32, two ports depth 16, one port depth 8 at DQ 16
      - the register header through DPI-C, reset values, masks, strobes,
        random accesses against a register model, the static window, every
        refusal rule, ``MRS_CMD``, ``ERR_STATUS`` and the interrupt
@@ -383,7 +393,8 @@ testbench of its own harness (``make formal-sched-sim``).
      - Property
    * - ``dv/formal/timing``
      - ``pdc_timing``
-     - k-induction of depth 8, one and two ranks, x16, a small timing set
+     - k-induction of depth 8, x16 with one and two ranks and x8 with four
+       bank groups, a small timing set
      - every command the tracker calls legal meets every constraint of a
        shadow model
    * - ``dv/formal/sched``

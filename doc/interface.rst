@@ -662,7 +662,9 @@ A READ on memory clock t raises ``dfi_rddata_en`` for memory clocks
 t + trddata_en to t + trddata_en + 3, or two memory clocks later with read
 DBI on. The PHY returns each burst as two beats in READ order, each with
 ``dfi_rddata_valid_i`` set on both phases, and may leave idle clocks between
-beats. A beat in clock c is captured in clock c + 1. Read data that arrives
+beats. A beat in clock c is taken by the owning port in clock c, and its
+RVALID rises in clock c + 1 at the earliest, or c + 2 with read DBI. Read
+data that arrives
 with no READ outstanding is discarded, counted in ``UNEXPECTED_COUNT`` and
 sets ``ERR_STATUS.UNEXPECTED_READ``.
 

@@ -664,9 +664,8 @@ DBI on. The PHY returns each burst as two beats in READ order, each with
 ``dfi_rddata_valid_i`` set on both phases, and may leave idle clocks between
 beats. A beat in clock c is taken by the owning port in clock c, and its
 RVALID rises in clock c + 1 at the earliest, or c + 2 with read DBI. Read
-data that arrives
-with no READ outstanding is discarded, counted in ``UNEXPECTED_COUNT`` and
-sets ``ERR_STATUS.UNEXPECTED_READ``.
+data that arrives with no READ outstanding is discarded, counted in
+``UNEXPECTED_COUNT`` and sets ``ERR_STATUS.UNEXPECTED_READ``.
 
 9.4 ODT
 -------

@@ -713,26 +713,52 @@ in ``return`` are not measured, and statistics saturation is not tested.
 7.3 Results
 -----------
 
-The full target was not run on this revision. The report was run on the 42
-top-level runs of the ``default`` build alone, without the unit benches and
-the other builds, and printed the totals below with the exclusions of
-section 7.2. They are a lower bound for this tree and not the figure of the
-target.
+The figures below were printed by ``make coverage`` as the coverage step of
+``.ci/run`` on commit df701f3, over every unit bench build and the 100
+top-level runs of the four test lists, with the exclusions of section 7.2.
 
 .. list-table::
    :header-rows: 1
 
-   * - Runs merged
+   * - Unit
      - Lines
      - Branches
-   * - 42 top-level runs of ``default``
-     - 2447 / 2499, 97.9 %
-     - 752 / 778, 96.7 %
+   * - ``pdc_axi_port``
+     - 600 / 600, 100.0 %
+     - 170 / 170, 100.0 %
+   * - ``pdc_map_arb``
+     - 222 / 222, 100.0 %
+     - 56 / 56, 100.0 %
+   * - ``pdc_sched``
+     - 732 / 732, 100.0 %
+     - 148 / 148, 100.0 %
+   * - ``pdc_timing``
+     - 237 / 252, 94.0 %
+     - 47 / 47, 100.0 %
+   * - ``pdc_maint``
+     - 308 / 314, 98.1 %
+     - 99 / 102, 97.1 %
+   * - ``pdc_datapath``
+     - 108 / 108, 100.0 %
+     - 40 / 40, 100.0 %
+   * - ``pdc_dfi``
+     - 226 / 237, 95.4 %
+     - 60 / 62, 96.8 %
+   * - ``pdc_csr``
+     - 257 / 257, 100.0 %
+     - 145 / 145, 100.0 %
+   * - ``rtl/lib``
+     - 22 / 22, 100.0 %
+     - 14 / 14, 100.0 %
+   * - Total
+     - 2712 / 2744, 98.8 %
+     - 779 / 784, 99.4 %
 
-The same report flagged the two ``pdc_dfi`` exclusions whose tokens had moved
-in the RTL of this tree, and those ranges are refreshed when the RTL
-settles. ``UnexpectedReadData`` and ``RankSwitchRead`` were not hit, because
-their runs (the dfi unit bench and ``dq32_x8_r2``) were not part of it.
+The report lists every missed line and branch. They are in the DFI command
+and window code, the maintenance sequencer and refresh unit, and three
+blocks of the timing tracker. Every RTL cover property and every scenario
+cover point of section 8 was hit, and the report ended with ``coverage: 91
+passed, 0 failed``.
 
 8. Cover points
 ===============
@@ -972,50 +998,24 @@ waiting. The directed ``write_mode`` test removes the other causes.
 9. Runs
 =======
 
-The runs behind this document are listed below. They were made on the tree
-as it stood when the document was written, on a shared machine, and the
-seven scenario properties that the RTL does not yet hold could not be
-checked. Each top-level run is of seed 1 unless stated.
+The runs behind the figures of this document are listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Command or run
      - Result
-   * - ``make tb-build-default``, ``tb-build-dq32_x8_r2``,
-       ``tb-build-dq16_r2_p1``
-     - built in 2 to 4 minutes each with two jobs, about 3 minutes of CPU
-       each
-   * - ``make cov-build-default``
-     - built in 3.8 minutes, 3.8 minutes of CPU
-   * - ``quiesce_sr``, ``quiesce_mrs`` and ``write_mode`` on ``default``
-       (seeds 1 to 8) and ``dq32_x8_r2`` (seeds 1 to 4), ``quiesce_sr`` and
-       ``quiesce_mrs`` on ``dq16_r2_p1`` (seeds 1 to 4)
-     - all 44 runs passed. In the seed 1 runs 6 to 32 WRITEs and up to 10
-       READs were queued at the request, every one reached the DFI before
-       SRE or the MRS, and 1 to 4 REFs fell between column commands of each
-       drain
-   * - the 39 ``default`` runs of ``top_tests.txt`` and ``sys_tests.txt`` on
-       the instrumented build, one at a time
-     - all passed, 270 seconds in total, the longest ``target3`` with 52
-       seconds
-   * - the 42 ``default`` runs of the four lists through ``run_top.sh``
-       on the instrumented build, two at a time, then ``make cov-report``
-     - all passed in 96 seconds. ``ForcedRefreshWhileDraining`` was hit 8
-       times in each quiesce test, and the report ended with ``coverage:
-       64 passed, 12 failed`` for the reasons of section 7.3 and the seven
-       scenario properties not yet in the RTL
-   * - ``make cov-unit-unit-sched-default``
-     - passed in 144 seconds, most of it the build
-   * - the four runs above with mutant M28 applied to a copy
-     - ``quiesce_sr`` and ``quiesce_mrs`` failed, with SRE and MRS sent
-       while 30 of 32 queued writes were still queued and their data not in
-       the device model, so both kill M28. ``self_refresh`` and
-       ``mrs_traffic`` passed
-   * - ``write_mode`` with mutant M31 applied to a copy
-     - failed, because write mode did not start when the queue reached
-       ``WQ_HIGH``, so it kills M31
-
-``make coverage``, ``make ci``, ``make test``, ``make formal`` and ``make
-mutants`` were not run in full for this document, so it gives no figure of
-theirs.
+   * - ``.ci/run`` on commit df701f3, eight cores, empty ``HOME``
+     - ``ci: 5 passed, 0 failed`` in 34.8 minutes. Lint 46 seconds,
+       elaboration 53 seconds, formal 594 seconds, mutants 973 seconds and
+       coverage 2,086 seconds, side by side
+   * - its coverage step
+     - every unit bench build passed, ``top: 100 passed, 0 failed`` and the
+       one known failure of ``dv/tests/known_failing.txt``, and the
+       figures of section 7.3
+   * - its mutants step
+     - 28 killed, 2 waived, no survivor
+   * - ``quiesce_sr`` and ``quiesce_mrs`` with mutant M28, and
+       ``write_mode`` with mutant M31, each applied to a copy
+     - all three fail, so they kill M28 and M31 as well as the scheduler
+       bench does

@@ -114,20 +114,43 @@ maximum against the bound and fails above it.
 
 ## Measured results
 
-The figures below were printed by the system tests of `make test` (list
-`dv/tests/sys_tests.txt`) on the default build, seed 1 unless stated. Every
-figure is measured at the DFI and AXI pins of the testbench. `target1` also
-ran on the other three builds with the same figures.
+The figures below come from the last `.ci/run` of this revision (commit
+df701f3), which ran the test lists of `dv/tests` through `make coverage`.
+Every figure is measured at the DFI and AXI pins of the testbench, on seed 1
+of the default build unless stated. That run checked target 2 against the
+earlier bound of 577 clocks, which is below the bound of 581 derived above.
 
 | Figure | Requirement | Measured | Test |
 |---|---|---|---|
-| AR handshake to ACTIVATE, idle bank | at most 3 clocks | 3 clocks (48 reads, all four builds) | `target1` |
-| Last read beat DFI valid to RVALID | 1 clock | 1 clock | `target1` |
-| Same, read DBI on | 2 clocks | 2 clocks | `target1` |
-| Real-time worst read latency, three ports saturating, refresh on | at most 577 clocks | 418 (seed 1), 440 (seed 2) | `target2` |
-| Same with DM off and partial writes | at most 577 clocks | 417 | `target2_rmw` |
+| AR handshake to ACTIVATE, idle bank | at most 3 clocks | 3 clocks on all four builds | `target1` |
+| Last read beat DFI valid to RVALID | 1 clock | 1 clock on all four builds | `target1` |
+| Same, read DBI on | 2 clocks | 2 clocks on all four builds | `target1` |
+| Real-time worst read latency, three ports saturating, refresh on | at most 581 clocks | 299 (seed 1), 362 (seed 2) | `target2` |
+| Same with DM off and partial writes | at most 581 clocks | 456 | `target2_rmw` |
 | Data bus busy, sequential 64-byte reads, map mode 1 | at least 90 percent | 94.3 percent | `target3` |
-| Same stream, map mode 0 (row-bank-column) | none | 63.9 percent | `target3` |
+| Same stream, map mode 0 (row-bank-column) | none | 64.0 percent | `target3` |
+| Same stream, map mode 2 (XOR interleave) | none | 94.4 percent | `target3` |
+| Streaming writes beside a port rewriting one line | loss no more than the rewriter takes | 333.3 lines per 1000 clocks alone and beside it | `write_hold_stream` |
+
+## Verification
+
+The sign-off checks of the last CI run are listed below. The run took 34.8
+minutes on eight cores (`ci: 5 passed, 0 failed`), with a layout run sharing
+the machine for its last 16 minutes.
+
+| Check | Result | Target |
+|---|---|---|
+| Top-level tests, four lists on four builds | 100 passed, 0 failed, 1 known failure listed below | `make coverage` |
+| Unit benches, every build | all passed | `make coverage` |
+| Line coverage with the exclusions of `dv/coverage/exclusions.txt` | 2,712 of 2,744, 98.8 percent | `make coverage` |
+| Branch coverage with the same exclusions | 779 of 784, 99.4 percent | `make coverage` |
+| RTL and scenario cover points | 91 passed, 0 failed | `make coverage` |
+| Mutants | 28 of 30 killed, 2 waived with their reasons, no survivor | `make mutants` |
+| Timing tracker proof | k-induction of depth 8 passed, x16 one and two ranks, x8 | `make formal` |
+| Age bound proof | bounded check of 124 clocks passed, see known issues | `make formal` |
+| Age bound in simulation | passed for every entry, 200,000 clocks each | `make formal` |
+| Lint and elaboration | passed on every build | `make lint`, `make elab` |
+| Murphi models | hazard model 4,376,941 states and pick model 261,685 states, no error | `make model` |
 
 ## Synthesis
 
@@ -139,7 +162,7 @@ placed as 16 `fakeram7_64x256` macros. Port delays assume a register on the
 far side of every port (375 ps maximum, 40 ps minimum on inputs and 0 ps on
 outputs). Reset paths are timed only after placement, because the reset net
 is unbuffered until then. The last run read commit 83c398c, which holds every
-change of this release but the second round of age-limit rules in the
+change of this revision but the second round of age-limit rules in the
 scheduler. It took 36 minutes for synthesis and 9 for timing on two cores.
 The table below gives the worst slack of each unit in ps, with the logic
 levels of its worst WC path.
@@ -161,62 +184,111 @@ The worst path left runs from the head of the in-flight read tag FIFO in
 `pdc_dfi_rd` through the read-data steering into the read sequencer and the
 record table of a port, which pass the arrival of a beat back and forth three
 times (47 levels). Every other unit meets the clock at both corners. Before
-this release the same run missed by 12.0 ns, and the tree before the last
+this revision the same run missed by 12.0 ns, and the tree before the last
 pipelining changes by 1,019 ps.
 
 ## Layout and gate-level test
 
-«LAYOUT»
+`make pnr` lays out the `layout` build (DQ 16, x16, one rank, queue depth 8,
+two ports, one of them real-time) with the stock OpenROAD flow for ASAP7 from
+the config and SDC of `syn/`, at 1.875 ns with the port delays of `make
+synth`. That build synthesizes to 154,707 cells, about four times what one
+layout run is sized for on this machine, so its units are laid out one after
+another from the same config, smallest first, and `pdc_axi_port` as its read
+and write halves. `syn/layout_report.sh` prints the figures of each unit and
+fails on a missing report, an unparsed line, negative slack, an unrouted net
+or a router DRC violation. The units below were laid out from commit 29f00ec,
+whose RTL of these units is the shipped RTL. Slack is in ps.
+
+| Unit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Nets routed | DRC |
+|---|---|---|---|---|---|---|---|---|
+| `pdc_map_arb` | 1,521 | 184.9 | +507 | +7 | +829 | +24 | 1,676 of 1,676 | 0 |
+| `pdc_maint` | 2,305 | 262.5 | +1,037 | +5 | +1,284 | +18 | 2,513 of 2,513 | 0 |
+| `pdc_csr` | 4,700 | 540.1 | +796 | +6 | +1,035 | +18 | 4,910 of 4,910 | 0 |
+
+`pdc_dfi` was in detailed routing when this README was written. `pdc_datapath`,
+`pdc_timing`, the two halves of `pdc_axi_port` and `pdc_sched` have not been
+laid out.
+
+`make gate` runs `dv/gate/tb_gate.sv` in Icarus Verilog on the synthesized
+netlist of the `layout` build, with the platform's ASAP7 RVT cell models and
+the fakeram models in `dv/gate`. Every flop starts at X. From the second
+clock of reset every AXI valid and ready output, the DFI command, enable,
+CKE, ODT and RESET_n outputs, `dfi_init_start_o`, `apb_pready_o` and `irq_o`
+are checked to be known in every clock. The test completes the init
+handshake against a simple PHY responder, writes eight lines through each
+port and reads all sixteen back through both ports, comparing every beat. On
+the netlist of commit 643e7d1 (before the second round of age-limit rules)
+it passed in 3,232 clocks, at the reset register values. It has not been run
+on a routed netlist.
 
 ## Known issues
 
-- `make synth` misses the 533 MHz clock by 12.0 ns at the slow corner. The
-  worst path was the scheduler's bank summaries, which were coded as a
-  64-step chain of indexed ORs (269 logic levels). They are now decoded per
-  entry and reduced per bank, but that change has not been synthesized yet.
-  Stage 2 of the pick drives the timing counters, the row-hit bits, the DFI
-  command register and the maintenance handshake through about 47 levels
-  (-1,034 ps), and the R outputs are combinational from the DFI capture
-  register through the datapath and the port (-69 ps against the output
-  budget). Both need pipelining in the RTL, which has not been done.
-
-- The age-bound proof of the scheduler (`make formal`) is bounded: it checks
-  the first 48 clocks after reset at queue depth 4, follows the entries
-  written in the first three clocks, and runs with the turn limits shrunk to
-  4 WRITEs and 8 clocks. Real-time reads, maintenance and merges are outside
-  it.
-- The proof of the timing tracker (`make formal`) covers one small timing
-  set on x16 devices. x8 devices and other timing values are covered by the
-  unit testbench only.
-- Four mutants survive their tests and are listed in
-  `dv/mutants/known_survivors.tsv` with their reasons. M24 and M26 change a
-  value that is never read (a reset value seen only after a load, and a bit
-  that is overwritten), but neither is proved equivalent. M28 and M31 show two
-  gaps in the scheduler's unit testbench: `queues_empty_o` is not compared
-  with the bench's model, and the clock in which write mode starts at the
-  high watermark is not checked.
-- `make coverage` fails and is not yet part of CI. It measured 99.4 percent
-  of RTL lines and 99.5 percent of branches with the exclusions of
-  `dv/coverage/exclusions.txt` (98.5 and 96.6 percent without them), but one
-  RTL cover property (a forced refresh while the queues drain for
-  self-refresh or a mode-register write) is never hit, and six scenario
-  cover points of `doc/verification.rst` have no cover property in the RTL
-  yet.
+- `make synth` misses the 533 MHz clock by 302 ps at the slow corner, in
+  `pdc_axi_port` only (section Synthesis). The path runs from the head of the
+  in-flight read tag FIFO through the read-data steering into a port's read
+  sequencer and record table, which pass a beat's arrival back and forth
+  (47 levels). A registered head tag in `pdc_dfi_rd` and a sequencer that
+  decides from registered table state would shorten it, and neither has been
+  done. The run read the tree before the second round of age-limit rules.
+- The scheduler's stage 1 is 27 levels in `make depth UNIT=pdc_sched`
+  (generic gates), above the twenty that fit a clock, though the unit met the
+  clock by +567 ps in `make synth`. Splitting the per-group pick into two
+  registered steps would change the pipeline clocks that the architecture
+  states, and has not been done.
+- `make pnr` has not closed. The `layout` build synthesizes to 154,707 cells,
+  about four times the 40,000 cells that one layout run is sized for, so its
+  units are laid out one after another. `pdc_map_arb`, `pdc_maint` and
+  `pdc_csr` closed at both corners with every net routed and no DRC
+  violation. The other units were not finished, because the serial run takes
+  several hours on this machine, so the layout of the build as a whole has
+  not closed and this is not yet release 1.0.
+- The age-bound proof of the scheduler (`make formal-sched`) is a bounded
+  model check of 124 clocks at queue depth 4 with the turn limits shrunk to 4
+  WRITEs and 8 clocks. It reaches only an entry written at step 3, before a
+  queue can fill. The check of an entry written after a fill, a write drain
+  and a read turn needs depth 134, and it did not finish in 44 minutes.
+  Real-time reads, maintenance and merges are outside it. The same property
+  runs in Verilator (`make formal-sched-sim`).
+- The proof of the timing tracker covers one small timing set, on x16 and x8
+  devices. Other timing values are covered by the unit testbench only.
+- Real-time reads that keep one bank reserved without a gap hold back every
+  best-effort entry of that bank past its age limit (interface section 7.1).
+  The real-time bound holds, and no test has made such a stream.
+- Under target 2's saturating traffic, best-effort waits measured at the pins
+  (`be_wait`) reach 862 to 2,938 clocks for reads and 4,432 to 10,653 for writes at every age-limit setting, far above the
+  limits themselves. The scheduler bench measures 600 to 880 clocks from
+  queue write to column command under its own heavy load, and the cause of
+  the difference has not been found. No test shows a wait without end.
+- The scheduler's unit testbench fails its own age-limit margin on seed 2
+  (write limit 0 gives 876 clocks against 641 with no limit, more than a
+  quarter above). CI runs seed 1, which passes.
+- `dq32_x8_r2/ref_postpone` fails and is listed in
+  `dv/tests/known_failing.txt`: rank 0 reaches only 4 owed refreshes under
+  the test's two-rank traffic since the scheduler was pipelined. Early
+  refresh is allowed only while a rank has no queued request, and it has not
+  been shown whether rank 0 had none at those refreshes.
+- The pick model (`make model`) still models the per-bank age reservation
+  and a stage 2 without its registered choice, so it covers neither the
+  per-rank reservation nor the pipelined pick. "Plasencia-DDRC Protocol
+  Models" lists the rules it leaves out.
+- The hazard model's runs are finite, so it cannot show a parked write
+  starved by an endless stream from other ports. The map_arb unit bench
+  bounds that case instead.
+- A WRITE to the same column of another row releases a parked write for
+  nothing, because the CAS carries no row. It costs one extra lookup.
+- A WRAP read that returns to its first line takes two read-buffer slots, one
+  of them only for the record of its return visit.
+- `pdc_sched_queue.sv`, `pdc_map_arb.sv`, `pdc_csr.sv`, `pdc_sched.sv` and
+  `pdc_axi_port_wr.sv` are 620 to 690 lines with their declarations and
+  assertions, at the split guideline of about 600 lines of logic.
+- The last CI run took 34.8 minutes on eight cores, above the aim of 30.
+  `make coverage` is its longest step, because it builds every unit bench
+  and testbench with coverage and runs the top-level tests three at a time.
+  A layout run shared the machine for its last 16 minutes.
 - The testbench binaries are rebuilt by timestamp, so an RTL edit made while
   a binary is being built can leave a stale binary in a working tree. A
   fresh clone, as in CI, is not affected.
-- A write line held by the same-line lookup also holds the writes of every
-  other port until the queued write has issued its WRITE, because
-  `pdc_map_arb` has one lookup stage. Reads are not held.
-- A WRAP read that returns to its first line takes two read-buffer slots, one
-  of them only for the record of its return visit.
-- Under a heavy best-effort load with short age limits the scheduler's unit
-  testbench sees waits above 1000 clocks from queue write to column command,
-  because expired-entry reservations serialize the row changes of a bank.
-- The pick model runs three requests and leaves out refresh, rank blocks, two
-  ranks, merge-slot displacement and DM-on mode. Its liveness run did not
-  finish within five minutes (`make model`).
-- `pdc_axi_port_rd.sv` (about 930 lines) and `pdc_timing.sv` (about 790
-  lines) are past the split guideline of about 600 lines of logic.
 - Verilator is two-state, so the device model's checks for unknown command,
-  address and data bits cannot fire in these tests.
+  address and data bits cannot fire in these tests. The gate-level run in
+  Icarus checks the control outputs for X.

@@ -1043,9 +1043,10 @@ static rule of section 11.1.
      - see below
      - 13:0 mode-register image A13:A0
 
-The mode-register image resets to the values of the notes' mode-register
-section: MR0 0x0730 (BL8, CL 15, WR 16, RTP 8, DLL reset), MR1 0x0301, MR2
-0x0010 (CWL 11), MR3 0, MR4 0, MR5 0x0400 (DM on) and MR6 0x0814 (tCCD_L 6).
+The mode-register image resets to the values of the mode-register section of
+"Notes on the Xilinx DDR4 memory controller": MR0 0x0730 (BL8, CL 15, WR 16,
+RTP 8, DLL reset), MR1 0x0301, MR2 0x0010 (CWL 11), MR3 0, MR4 0, MR5 0x0400
+(DM on) and MR6 0x0814 (tCCD_L 6).
 An image write changes nothing on the DRAM until init or an ``MRS_CMD``.
 
 The per-port statistics are read-only at offset 0x200 + 0x10 p for port p.

@@ -239,8 +239,8 @@ on a routed netlist.
 - `make pnr` has not closed. The `layout` build synthesizes to 154,707 cells,
   about four times the 40,000 cells that one layout run is sized for, so its
   units are laid out one after another. `pdc_map_arb`, `pdc_maint`,
-  `pdc_csr` and `pdc_dfi` closed at both corners with every net routed and no DRC
-  violation. The other units were not finished, because the serial run takes
+  `pdc_csr` and `pdc_dfi` closed at both corners with every net routed and
+  no DRC violation. The other units were not finished, because the serial run takes
   several hours on this machine, so the layout of the build as a whole has
   not closed and this is not yet release 1.0.
 - The age-bound proof of the scheduler (`make formal-sched`) is a bounded

@@ -206,9 +206,10 @@ whose RTL of these units is the shipped RTL. Slack is in ps.
 | `pdc_maint` | 2,305 | 262.5 | +1,037 | +5 | +1,284 | +18 | 2,513 of 2,513 | 0 |
 | `pdc_csr` | 4,700 | 540.1 | +796 | +6 | +1,035 | +18 | 4,910 of 4,910 | 0 |
 | `pdc_dfi` | 7,253 | 930.0 | +591 | +10 | +1,034 | +14 | 7,640 of 7,640 | 0 |
+| `pdc_datapath` | 5,192 | 692.4 | +655 | +11 | +900 | +18 | 5,404 of 5,404 | 0 |
 
-`pdc_datapath` was being laid out when this README was written. `pdc_timing`,
-the two halves of `pdc_axi_port` and `pdc_sched` have not been laid out.
+`pdc_timing` was being laid out when this README was written. The two halves
+of `pdc_axi_port` and `pdc_sched` have not been laid out.
 
 `make gate` runs `dv/gate/tb_gate.sv` in Icarus Verilog on the synthesized
 netlist of the `layout` build, with the platform's ASAP7 RVT cell models and
@@ -239,8 +240,8 @@ on a routed netlist.
 - `make pnr` has not closed. The `layout` build synthesizes to 154,707 cells,
   about four times the 40,000 cells that one layout run is sized for, so its
   units are laid out one after another. `pdc_map_arb`, `pdc_maint`,
-  `pdc_csr` and `pdc_dfi` closed at both corners with every net routed and
-  no DRC violation. The other units were not finished, because the serial run takes
+  `pdc_csr`, `pdc_dfi` and `pdc_datapath` closed at both corners with every
+  net routed and no DRC violation. The other units were not finished, because the serial run takes
   several hours on this machine, so the layout of the build as a whole has
   not closed and this is not yet release 1.0.
 - The age-bound proof of the scheduler (`make formal-sched`) is a bounded

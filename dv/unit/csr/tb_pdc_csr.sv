@@ -449,6 +449,12 @@ module tb_pdc_csr;
     expect_write("PDC_CTRL", 0, 1'b0);
     check(ctrl.start && !cfg.refresh_en, "START stays set after writing 0");
     expect_read("PDC_CTRL", start);
+
+    // Every CTRL bit reads back, and no other
+    expect_write("PDC_CTRL", 32'hFFFF_FFFF, 1'b0);
+    expect_read("PDC_CTRL", const_of("PDC_CTRL_MASK"));
+    check(const_of("PDC_CTRL_MASK") == (start | sr_req | refresh | zqcs), "CTRL mask");
+    check(ctrl.start && ctrl.sr_req && cfg.refresh_en && cfg.zqcs_en, "CTRL all set");
     expect_write("PDC_CTRL", start | refresh | zqcs, 1'b0);
     model["PDC_CTRL"] = start | refresh | zqcs;
   endtask
@@ -515,6 +521,16 @@ module tb_pdc_csr;
     expect_write("PDC_MRS_CMD", go | 2, 1'b0, 4'b0001);
     check(!ctrl.mrs_req, "GO needs its byte strobe");
     expect_read("PDC_MRS_CMD", 2);
+
+    // Every index bit reads back, and nothing else without a write in progress
+    expect_write("PDC_MRS_CMD", 32'hFFFF_FFFF, 1'b0, 4'b0001);
+    check(!ctrl.mrs_req, "no GO from byte 0");
+    expect_read("PDC_MRS_CMD", const_of("PDC_MRS_CMD_INDEX_MASK"));
+    expect_write("PDC_MRS_CMD", 2, 1'b0, 4'b0001);
+    expect_read("PDC_MRS_CMD", 2);
+
+    // The timing tracker decodes DLL reset from MR0 A8, as DDR4 defines it
+    check(const_of("PDC_MR0_DLL_RESET") == 32'h100, "MR0 DLL reset bit");
 
     // Index 7 is not a mode register of the image
     expect_write("PDC_MRS_CMD", go | 7, 1'b1);
@@ -639,6 +655,16 @@ module tb_pdc_csr;
     repeat (2) @(negedge clk_i);
     check(irq, "interrupt on refused write");
     expect_read("PDC_ERR_STATUS", refused_bit);
+
+    // Every event at once sets exactly the header mask
+    @(negedge clk_i);
+    unexpected_rd = 1'b1;
+    fixed_err[0]  = 1'b1;
+    @(negedge clk_i);
+    unexpected_rd = 1'b0;
+    fixed_err     = '0;
+    expect_read("PDC_ERR_STATUS", const_of("PDC_ERR_MASK"));
+    check(const_of("PDC_ERR_MASK") == (unexpected | refused_bit | fixed), "ERR_STATUS mask");
     clear_errors();
     expect_write("PDC_IRQ_ENABLE", 0, 1'b0);
 
@@ -678,6 +704,23 @@ module tb_pdc_csr;
             ));
     end
     expect_read("PDC_STATS_CLEAR", 0);
+
+    // The header mask holds one bit for each port of the largest build
+    check(const_of("PDC_STATS_CLEAR_MASK") == (1 << PortsMax) - 1, "STATS_CLEAR mask");
+    seen = 1'b0;
+    fork
+      reg_write(offset_of["PDC_STATS_CLEAR"], const_of("PDC_STATS_CLEAR_MASK"), error);
+      repeat (5) begin
+        @(posedge clk_i);
+        #1;
+        if (stats_clear != 0) begin
+          check(!seen && stats_clear == '1, "STATS_CLEAR mask clears every port");
+          seen = 1'b1;
+        end
+      end
+    join
+    check(!error && seen, "STATS_CLEAR mask write");
+
     expect_write("PDC_STATS_CLEAR", 32'hF, 1'b0, 4'b1110);
 
     // The pulse of an accepted clear would be visible in this clock
@@ -695,8 +738,64 @@ module tb_pdc_csr;
         (QUEUE_DEPTH << const_of("PDC_STATUS_RQ_COUNT_SHIFT")) |
         (5 << const_of("PDC_STATUS_WQ_COUNT_SHIFT"));
     expect_read("PDC_STATUS", expected);
+
+    // Every flag and both counts at their largest, read through the header
     @(negedge clk_i);
-    sched_status = '0;
+    maint_status.sr_active  = 1'b1;
+    maint_status.mrs_busy   = 1'b1;
+    sched_status.write_mode = 1'b1;
+    sched_status.rq_count   = '1;
+    sched_status.wq_count   = '1;
+    check_status_fields("all set");
+    for (int round = 0; round < 8; round++) begin
+      @(negedge clk_i);
+      maint_status.sr_active  = 1'($urandom);
+      maint_status.mrs_busy   = 1'($urandom);
+      sched_status.write_mode = 1'($urandom);
+      sched_status.rq_count   = QueueCountWidth'($urandom);
+      sched_status.wq_count   = QueueCountWidth'($urandom);
+      check_status_fields("random");
+    end
+    @(negedge clk_i);
+    maint_status.sr_active = 1'b0;
+    maint_status.mrs_busy  = 1'b0;
+    sched_status           = '0;
+  endtask
+
+  function automatic bit field_fits(int unsigned mask, int unsigned shift, int unsigned width);
+    int unsigned field = mask >> shift;
+    return (field << shift) == mask && (field & (field + 1)) == 0 && field >= (1 << width) - 1;
+  endfunction
+
+  task automatic check_status_fields(string when);
+    int unsigned data;
+    int unsigned status_mask = 0;
+    int unsigned rq_mask = const_of("PDC_STATUS_RQ_COUNT_MASK");
+    int unsigned wq_mask = const_of("PDC_STATUS_WQ_COUNT_MASK");
+    int unsigned rq_shift = const_of("PDC_STATUS_RQ_COUNT_SHIFT");
+    int unsigned wq_shift = const_of("PDC_STATUS_WQ_COUNT_SHIFT");
+    int unsigned flags = const_of("PDC_STATUS_INIT_DONE") | const_of("PDC_STATUS_SR_ACTIVE") |
+        const_of("PDC_STATUS_MRS_BUSY") | const_of("PDC_STATUS_WRITE_MODE");
+    bit          error;
+
+    foreach (regs[i]) if (regs[i].name == "PDC_STATUS") status_mask = regs[i].mask;
+    check(field_fits(rq_mask, rq_shift, QueueCountWidth), "RQ_COUNT mask and shift");
+    check(field_fits(wq_mask, wq_shift, QueueCountWidth), "WQ_COUNT mask and shift");
+    check((rq_mask & wq_mask) == 0 && ((rq_mask | wq_mask) & flags) == 0, "STATUS fields overlap");
+
+    #1;
+    reg_read(offset_of["PDC_STATUS"], data, error);
+    check(!error && (data & ~status_mask) == 0, $sformatf(
+          "%s STATUS %08h has bits outside the header mask %08h", when, data, status_mask));
+    check(((data & const_of("PDC_STATUS_INIT_DONE")) != 0) == maint_status.init_done &&
+              ((data & const_of("PDC_STATUS_SR_ACTIVE")) != 0) == maint_status.sr_active &&
+              ((data & const_of("PDC_STATUS_MRS_BUSY")) != 0) == maint_status.mrs_busy &&
+              ((data & const_of("PDC_STATUS_WRITE_MODE")) != 0) == sched_status.write_mode,
+          $sformatf("%s STATUS flags %08h", when, data));
+    check(((data & rq_mask) >> rq_shift) == 32'(sched_status.rq_count) &&
+              ((data & wq_mask) >> wq_shift) == 32'(sched_status.wq_count), $sformatf(
+          "%s STATUS counts %08h, rq %0d wq %0d", when, data, sched_status.rq_count,
+          sched_status.wq_count));
   endtask
 
   // Directed writes that also keep the model
@@ -751,8 +850,17 @@ module tb_pdc_csr;
     // Map modes
     set_field("PDC_MAP_MODE", 3, 1'b1);
     set_field("PDC_MAP_MODE", const_of("PDC_MAP_XOR"), 1'b0);
+    check(cfg.map_mode == MAP_XOR, "PDC_MAP_XOR selects the XOR map");
     set_field("PDC_MAP_MODE", const_of("PDC_MAP_ROW_BANK_COL"), 1'b0);
+    check(cfg.map_mode == MAP_ROW_BANK_COL, "PDC_MAP_ROW_BANK_COL selects row-bank-column");
     set_field("PDC_MAP_MODE", const_of("PDC_MAP_ROW_COL_BANK"), 1'b0);
+    check(cfg.map_mode == MAP_ROW_COL_BANK, "PDC_MAP_ROW_COL_BANK selects row-column-bank");
+    check(const_of("PDC_MAP_MODE_RESET") == const_of("PDC_MAP_ROW_COL_BANK"), "map mode reset");
+
+    // Real-time port index from bit 0, enable in bit 8
+    check(const_of("PDC_RT_PORT_INDEX_MASK") == (1 << PortWidth) - 1, "RT_PORT index mask");
+    check((const_of("PDC_RT_PORT_INDEX_MASK") | const_of("PDC_RT_PORT_EN")) ==
+              const_of("PDC_RT_PORT_MASK"), "RT_PORT mask");
 
     // DM and write DBI together in the MR5 image
     set_field("PDC_MR5", const_of("PDC_MR5_DM") | const_of("PDC_MR5_WR_DBI"), 1'b1);

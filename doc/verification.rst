@@ -364,9 +364,11 @@ reference functions, run by ``make test`` on seed 1 in the builds given.
    * - ``dv/unit/csr``
      - ``pdc_csr``
      - four ports depth 32, two ports depth 16, one port depth 8 at DQ 16
-     - the register header through DPI-C, reset values, masks, strobes,
-       random accesses against a register model, the static window, every
-       refusal rule, ``MRS_CMD``, ``ERR_STATUS`` and the interrupt
+     - every offset, field mask, field position and reset value of
+       ``sw/pdc_regs.h`` against the RTL through DPI-C, strobes, random
+       accesses against a register model, the static window, every refusal
+       rule, ``MRS_CMD``, ``ERR_STATUS`` and the interrupt. Its make target
+       first fails on any name of the header that the bench does not read
    * - ``dv/unit/models``
      - testbench models
      - DQ 64 x16 two ranks, DQ 16 x8 one rank
@@ -541,82 +543,35 @@ reason in ``dv/mutants/waivers.tsv`` (at most two) or in
 6.2 Equivalence proofs
 ----------------------
 
-The proofs of ``equiv.tsv`` are listed below. Each was run by ``prove.sh``
-on a copy with the mutant applied, and each ended with eqy reporting every
-partition equivalent.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Mutant
-     - Module and parameters
-     - Unmatched nets
-     - Why the change is invisible
-   * - M14
-     - ``pdc_timing``, default
-     - none
-     - the extra pass writes past the end of the four-activate window
-       array, and the write is dropped
-   * - M24
-     - ``pdc_axi_port_rd`` with ``DQ_WIDTH`` 16, ``ID_WIDTH`` 1 and
-       ``BUFFER_LINES`` 4
-     - ``f_active_q``, ``f_last_q``
-     - ``f_last_q`` is read only while ``f_active_q`` is set, and every
-       clock that sets ``f_active_q`` also loads ``f_last_q``
-   * - M26
-     - ``pdc_sched_queue`` with ``QUEUE_DEPTH`` 4
-     - ``cas_field``, ``row_field``
-     - stage 1 overwrites the valid bit of every candidate with the result
-       of its own pick
-   * - M30
-     - ``pdc_sched_stage2``, default
-     - none
-     - the extra pass writes past the end of the row candidate vectors, and
-       the write is dropped
-
-M24 and M26 are proved at reduced sizes. The argument for each holds at every
-size, because the reduced parameters only change the number of slots,
-entries and data bits around the mutated line. In the run of section 6.4
-the eqy runs took 329 seconds for M24, 137 for M14, 80 for M26 and 35 for
-M30, with two jobs each. As a check of the flow, a copy of
-``pdc_axi_port_rd`` that also loaded ``f_last_q`` with 1 on every emitted
-beat, in place of the current value, was reported not equivalent on
-``cur_last``.
+``dv/mutants/equivalence/equiv.tsv`` holds no row. The mutants M14, M24 and
+M30, which were proved equivalent on earlier RTL, left the table because
+their lines are gone, and M26 is now killed by the scheduler bench.
 
 6.3 Survivors
 -------------
 
-The mutants below survive their tests and are not proved equivalent.
+The mutants below survive their tests and are waived in
+``dv/mutants/waivers.tsv``. ``dv/mutants/known_survivors.tsv`` holds no row.
 
 .. list-table::
    :header-rows: 1
 
    * - Mutant
-     - List
      - Reason
    * - M5
-     - waived
      - the DFI write-enable parity register is reloaded from the
        configuration in every clock after reset, and no command reaches the
        DFI in the first clock after reset
    * - M20
-     - waived
      - the read-DBI beat index is loaded with every captured beat and is
        never read before its first load
-   * - M28
-     - known survivor
-     - the scheduler bench does not compare ``queues_empty_o`` with its
-       model
-   * - M31
-     - known survivor
-     - the scheduler bench does not check the clock in which write mode
-       starts at the high watermark
 
 6.4 Results
 -----------
 
-``make mutants`` was run on this tree with ``MUTANT_JOBS=2`` and
-``EQY_JOBS=2`` and took 29 minutes. Its results are listed below.
+The table holds 30 mutants (M1 to M12, M15 to M21, M23, M25 to M29, M31,
+M32 and M34 to M36). The mutants step of the CI run of section 9 took 973
+seconds, and its results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -624,15 +579,16 @@ The mutants below survive their tests and are not proved equivalent.
    * - Verdict
      - Mutants
    * - Killed by its test
-     - 22
+     - 28
    * - Proved equivalent
-     - 4 (M14, M24, M26, M30)
+     - 0
    * - Waived
      - 2 (M5, M20)
    * - Known survivor
-     - 2 (M28, M31)
+     - 0
 
-The runner printed ``mutants: 28 passed, 0 failed``.
+The runner printed ``mutants: 28 killed, 0 proved equivalent, 2 waived, 0
+known survivors`` and ``mutants: 30 passed, 0 failed``.
 
 7. Coverage
 ===========
@@ -701,7 +657,7 @@ The exclusions fall into the groups below.
      - ``pdc_sched_banks`` ``bank_used``
      - called only in generate conditions
    * - Case arms that end in ``return``
-     - ``pdc_maint`` init order, ``pdc_sched_stage2`` row legality
+     - ``pdc_maint`` init order
      - Verilator does not count them, although the function runs
    * - Saturation of 32-bit statistics
      - ``pdc_axi_port_stats`` count and latency sum
@@ -777,7 +733,7 @@ unit bench is named.
    * - Cover property
      - Unit
      - Run
-   * - ``BypassStart``, ``BypassMidVisit``
+   * - ``StartAndBypass``, ``BypassMidVisit``, ``BypassToRegister``
      - ``pdc_axi_port``
      - ``single_rw``
    * - ``AliasVisit``, ``RevisitingBurst``, ``RevisitWrite``,
@@ -785,7 +741,7 @@ unit bench is named.
      - ``pdc_axi_port``
      - ``narrow_wrap``
    * - ``ReuseBeat``, ``BankConflict``, ``SuccessorTaken``,
-       ``WaitingBurstUsed``
+       ``WaitingBurstUsed``, ``CandidateTaken``
      - ``pdc_axi_port``
      - ``many_ids``
    * - ``SuccessorTakenOnArrival``, ``ArrivalTakenAtFinish``,
@@ -795,7 +751,7 @@ unit bench is named.
    * - ``AllSlotsBusy``
      - ``pdc_axi_port``
      - ``init``
-   * - ``LastBeatWaits``
+   * - ``LastBeatWaits``, ``QueueFull``
      - ``pdc_axi_port``
      - ``backpressure``
    * - ``PartialLine``, ``NarrowAssembly``, ``WriteWaitsForFetch``
@@ -810,9 +766,16 @@ unit bench is named.
    * - ``CoverReserveBlocks``
      - ``pdc_map_arb``
      - ``target2``
-   * - ``CoverLookupHold``, ``CoverInSplitHit``
+   * - ``CoverLookupHold``, ``CoverInSplitHit``, ``CoverPark``,
+       ``CoverWake``, ``CoverParkedRetry``, ``CoverParkBehind``
      - ``pdc_map_arb``
      - ``partial_race``
+   * - ``CoverTwoParked``
+     - ``pdc_map_arb``
+     - ``rand_all_ports``
+   * - ``CoverStopRelease``
+     - ``pdc_map_arb``
+     - ``self_refresh``
    * - ``CasAndRowTogether``, ``NewEntryAct``, ``WriteModeEntered``
      - ``pdc_sched``
      - ``burst_types``
@@ -822,6 +785,9 @@ unit bench is named.
    * - ``DllResetIssued``
      - ``pdc_timing``
      - ``init``
+   * - ``ActBesideRegisterAct``
+     - ``pdc_timing``
+     - ``burst_types``
    * - ``SelfRefreshExit``
      - ``pdc_timing``
      - ``self_refresh``

@@ -23,7 +23,9 @@ its own once software has programmed the registers and set the start bit.
 =============
 
 The build is set by the parameters below. The default build uses the first
-value of each row.
+value of each row. ``pdc_top`` stops elaboration with a static assertion when
+a parameter other than ``ID_WIDTH`` is outside its range. ``ID_WIDTH`` is not
+checked.
 
 .. list-table::
    :header-rows: 1
@@ -51,10 +53,10 @@ value of each row.
      - 4, 1 to 8
      - AXI ID width
    * - ``BUFFER_LINES``
-     - 32
+     - 32, 4 to 32
      - lines in each port's read buffer and in its write buffer
    * - ``MERGE_SLOTS``
-     - 4
+     - 4, 1 to 4
      - read-modify-write merges in flight
 
 A line is 64 bytes. A burst is one BL8 access of ``DQ_WIDTH`` bytes, so a line
@@ -163,7 +165,8 @@ The register port is an APB4 slave with the signals below.
    * - ``apb_pready_o``
      - out
      - 1
-     - always 1, so every transfer completes in its first access clock
+     - low only while ``rst_ni`` is low, so every transfer completes in its
+       first access clock
    * - ``apb_prdata_o``
      - out
      - 32
@@ -261,15 +264,16 @@ phase, indexed ``[1:0]``, and phase p of controller clock k is memory clock
 ======================
 
 The block has one clock domain and one reset. While ``rst_ni`` is low every
-queue, buffer pointer, counter and register is cleared, ``dfi_reset_n_o`` and
+queue, buffer pointer and counter is cleared, every register takes its reset
+value of section 11, ``dfi_reset_n_o`` and
 every CKE are low, ``dfi_init_start_o`` is low and no AXI ready is asserted.
 Every transaction in flight is dropped without a response, and the DRAM
 contents are lost, because the DRAM is reset again by the init sequence.
 
 APB transfers are accepted from the first clock after reset ends. The AXI
-ready signals (``awready``, ``wready``, ``arready``) stay low until
-``STATUS.INIT_DONE`` is set, so a request presented in the first clock after
-reset is held by the master until init completes. Once init is done, the
+ready signals (``awready``, ``wready``, ``arready``) stay low until the clock
+after ``STATUS.INIT_DONE`` is set, so a request presented in the first clock
+after reset is held by the master until init completes. Once init is done, the
 ports stay ready through refresh, self-refresh and mode-register writes,
 subject only to their own buffer space.
 
@@ -304,13 +308,16 @@ lanes of each beat carry the data, and the other lanes carry undefined
 values.
 
 Each port can hold ``BUFFER_LINES`` read lines in flight. The real-time port
-(``RT_PORT``) holds at most ``RT_MAX_LINES`` read lines in flight, counted from
-acceptance to the last beat of the line on R, and stalls further lines until
-one completes.
-A WRAP read that wraps back into its first line holds that line while it
-visits the next one, so RT_MAX_LINES is at least 2. A read line of any other
-port enters the read queue only if at least ``RT_RESERVE`` entries stay free
-after it.
+(``RT_PORT``) holds at most ``RT_MAX_LINES`` read lines in flight, counted
+from the clock in which the line enters the read queue to the last beat of
+the line on R, and stalls further lines until one completes. The return visit
+of a WRAP read to its first line is not counted again. A WRAP read that wraps
+back into its first line holds that line while it visits the next one, so
+``RT_MAX_LINES`` is at least 2. A read line of any other port enters the read
+queue only if at least ``RT_RESERVE`` entries stay free after it. With the
+real-time class disabled, or with ``RT_PORT`` naming a port that the build
+does not have, no port is real-time and the reserve applies to every read
+line.
 
 5.3 Writes
 ----------
@@ -327,9 +334,11 @@ every read accepted by any port returns the written bytes or newer ones.
 -------------------
 
 Each port counts completed read transactions and their latency, from the AR
-handshake to the clock in which the last beat is valid on R. The count, the
-latency sum and the maximum latency are in the per-port registers of section
-11, saturate at their maximum and are cleared through ``STATS_CLEAR``.
+handshake to the first clock in which the last beat is valid on R. The
+count, the latency sum and the maximum latency are in the per-port registers
+of section 11. The count and the sum saturate at their maximum, and all three
+are cleared through ``STATS_CLEAR``. Each latency is measured modulo 2^16
+clocks, so a read that waits longer than 65,535 clocks is recorded short.
 
 6. Address map
 ==============
@@ -639,8 +648,10 @@ and A14. Address bits not named are zero.
 
 A READ is placed on phase ``DFI_RDDATA_EN mod 2`` and a WRITE on phase
 ``(DFI_WRLAT + DFI_WRDATA) mod 2``, so read enable and write data always start
-on phase 0. Other commands take the other phase of the clock. At most one
-command is sent per phase.
+on phase 0. ACT and PRE take the phase opposite the READ while reads are
+served and opposite the WRITE during a write drain. Maintenance commands
+(PREA, REF, ZQCS, ZQCL, MRS, SRE and SRX) take the phase opposite the READ.
+At most one command is sent per phase.
 
 9.2 Write data
 --------------
@@ -689,11 +700,13 @@ until ``dfi_init_complete_i`` is seen. No DRAM command is sent before that.
 ---------
 
 After reset the DRAM is held with RESET_n and CKE low. Software programs the
-registers and writes ``CTRL.START``. The controller then completes the DFI
-init handshake, keeps RESET_n low for ``T_INIT_RESET``, releases it, waits
+registers and writes ``CTRL.START``. The controller then completes the DFI init
+handshake, keeps RESET_n low for ``T_INIT_RESET``, releases it, waits
 ``T_INIT_CKE``, raises CKE, waits tXPR and writes MR3, MR6, MR5, MR4, MR2, MR1
-and MR0 from the image to every rank, tMRD apart and tMOD after the last. It
-then issues ZQCL, waits tZQinit and tDLLK, and sets ``STATUS.INIT_DONE``.
+and MR0 from the image. Each register is written to every rank, rank 0 first,
+and tMOD passes before the next register. The controller then issues ZQCL to
+every rank, waits the longer of tZQinit and tDLLK after the last ZQCL, and sets
+``STATUS.INIT_DONE``.
 
 10.2 Refresh and ZQ calibration
 -------------------------------
@@ -703,11 +716,12 @@ Each rank owes one refresh per tREFI, counted from the clock in which
 the rank has no queued request and ``CTRL.REFRESH_EN`` is set, owed
 refreshes are issued early, up to ``REF_PULLIN`` refreshes ahead. Under
 traffic they are postponed. When the rank owes ``REF_POSTPONE`` refreshes (or
-eight with ``REFRESH_EN`` clear) the refresh is forced: the rank's activates
-and column commands stop, PREA is issued once legal, then REF. Every refresh,
-early or forced, is the same sequence of PREA and REF, one rank at a time,
-lowest rank first, and forced refreshes go ahead of early ones. No rank ever
-owes more than eight refreshes.
+eight with ``REFRESH_EN`` clear) the refresh is forced. Every refresh, early
+or forced, stops the rank's activates and column commands, issues PREA once
+it is legal and then REF. Refreshes are issued one rank at a time, lowest
+rank first. A forced refresh goes ahead of a pending self-refresh entry or
+mode-register write, even during its drain, and these go ahead of an early
+refresh. No rank ever owes more than eight refreshes.
 
 When ``CTRL.ZQCS_EN`` is set, ZQCS follows the REF that completes every
 ``ZQCS_INTERVAL`` refreshes of a rank (an interval of 0 counts as 1).
@@ -716,15 +730,18 @@ When ``CTRL.ZQCS_EN`` is set, ZQCS follows the REF that completes every
 -----------------
 
 Setting ``CTRL.SR_REQ`` stops admission. Once the queues and the reads in
-flight have drained, every rank is precharged, every owed refresh is issued,
-and SRE is sent to each rank. ``STATUS.SR_ACTIVE`` is then set, and the
-refresh count stops with nothing owed. Refreshes pulled in before SRE still
-count after SRX, as the DDR4 standard requires. Clearing ``SR_REQ`` sends SRX
-to each rank after tCKESR, clears ``SR_ACTIVE`` and restarts the refresh
-count.
-Commands other than READ follow after tXS, and READ after tXSDLL. Clearing
-``SR_REQ`` before SRE abandons the entry after the PREAs. Static registers
-may be written while ``SR_ACTIVE`` is set.
+flight have drained, every rank is precharged, every owed refresh and any ZQCS
+that falls due with it is issued, and SRE is sent to each rank.
+``STATUS.SR_ACTIVE`` is then set, and the refresh count stops with nothing
+owed. Refreshes pulled in before SRE still count after SRX, as the DDR4
+standard requires. Clearing ``SR_REQ`` sends SRX to each rank after tCKESR,
+clears ``SR_ACTIVE`` and restarts the refresh count, with the next refresh
+owed tREFI later. Commands other than READ follow after tXS, and READ after
+tXSDLL.
+
+Clearing ``SR_REQ`` before the first SRE abandons the entry and restarts
+admission. A drain stops at once, and a PREA, REF or ZQCS already started is
+completed first.
 
 10.4 Mode-register writes and data-mode changes
 -----------------------------------------------
@@ -732,12 +749,13 @@ may be written while ``SR_ACTIVE`` is set.
 Writing ``MRS_CMD`` with ``GO`` set and an index writes that mode register from
 the image to every rank. Admission stops, the queues and the reads in flight
 drain, the ranks are precharged, the register is written, tMOD passes and
-admission restarts. ``STATUS.MRS_BUSY`` is set meanwhile, and each register is written to rank 0
-and then rank 1 before tMOD. A pending mode-register write goes ahead of a
-self-refresh request. A write of MR5
-also switches the data modes of section 8 at the end of tMOD, while nothing
-is queued. A write of MR0 with bit 8 (DLL reset) set holds every READ for
-tDLLK after it.
+admission restarts. ``STATUS.MRS_BUSY`` is set meanwhile, and each register is
+written to rank 0 and then rank 1 before tMOD. A pending mode-register write
+goes ahead of a self-refresh request, and one requested after the
+self-refresh entry has issued its PREAs waits for the exit. A write of MR5
+also switches the data modes of section 8 at the end of tMOD, while nothing is
+queued. A write of MR0 with bit 8 (DLL reset) set holds every READ for tDLLK
+after it.
 
 11. Registers
 =============
@@ -745,17 +763,20 @@ tDLLK after it.
 11.1 Access
 -----------
 
-Every register is 32 bits at a word offset, and address bits 1:0 are
-ignored. Bits not listed read as zero and ignore writes. ``apb_pready_o`` is
-low only while ``rst_ni`` is low. A transfer whose setup phase fell in reset
-ends with PSLVERR and has no effect. Access classes are RW (read and write), RO (read-only), W1C
-(write 1 to clear), W1S (write 1 to set, cleared only by reset) and WO (write
-only, reads 0). Static registers hold the DRAM and PHY setup and may be
-written only before ``CTRL.START`` is set, or while both ``STATUS.SR_ACTIVE``
-and ``CTRL.SR_REQ`` are set (clearing ``SR_REQ`` closes them during the exit
-from self-refresh). Dynamic registers may be written at any time and take effect within a
-few clocks. The C header ``sw/pdc_regs.h`` gives every offset, mask and reset
-value.
+Every register is 32 bits at a word offset, and address bits 1:0 are ignored.
+Bits not listed read as zero and ignore writes. ``apb_pready_o`` is low only
+while ``rst_ni`` is low. A transfer whose setup phase fell in reset ends with
+PSLVERR and has no effect. A refused read returns 0. Access classes are RW
+(read and write), RO (read-only), W1C (write 1 to clear), W1S (write 1 to set,
+cleared only by reset) and WO (write only, reads 0). Static registers hold the
+DRAM and PHY setup and may be written only before ``CTRL.START`` is set, or
+while both ``STATUS.SR_ACTIVE`` and ``CTRL.SR_REQ`` are set (clearing
+``SR_REQ`` closes them during the exit from self-refresh). Dynamic registers
+may be written at any time and take effect within a few clocks. The C header
+``sw/pdc_regs.h`` gives the offset of every register and the position of every
+field outside the statistics registers. It gives the reset value of every
+register that does not reset to zero, except ``MODE``, which follows the MR5
+image, and the watermarks, which depend on ``QUEUE_DEPTH``.
 
 11.2 Register map
 -----------------
@@ -783,7 +804,7 @@ The control and status registers are listed below.
        23:16 WQ_COUNT
    * - 0x008
      - MRS_CMD
-     - bits 2:0 RW, bit 8 W1S
+     - bits 2:0 RW, bit 8 write 1 to start
      - 0
      - 2:0 INDEX, 8 GO (reads 1 while the write is in progress)
    * - 0x00C
@@ -1036,7 +1057,7 @@ static rule of section 11.1.
      - RT_MAX_LINES
      - dynamic
      - 4
-     - 5:0 read lines in flight on the real-time port, 2 to BUFFER_LINES
+     - 5:0 read lines in flight on the real-time port, 2 to 32
    * - 0x140 + 4n
      - MR0 to MR6
      - dynamic
@@ -1090,7 +1111,8 @@ refused write also sets ``ERR_STATUS.REFUSED_WRITE``.
    * - write of STATUS, UNEXPECTED_COUNT, MODE, ID or a statistics register
      - always
    * - write of a static register
-     - ``CTRL.START`` set and ``STATUS.SR_ACTIVE`` clear
+     - ``CTRL.START`` set, unless ``STATUS.SR_ACTIVE`` and ``CTRL.SR_REQ`` are
+       both set
    * - write of DFI_WRLAT or DFI_WRDATA
      - the new sum tphy_wrlat + tphy_wrdata below 6
    * - write of MR5

@@ -265,9 +265,11 @@ After fetching beat 1 of a merged WRITE, the datapath pulses
 ---------------------
 
 ``cfg_o`` is registered. The active data modes (``dm_en``, ``wr_dbi_en``,
-``rd_dbi_en``) are loaded from bits 10, 11 and 12 of the MR5 image when the
-maintenance unit reports an MR5 write done, at init and at a run-time mode
-change, so they change only while the controller is quiesced.
+``rd_dbi_en``) are loaded from bits 10, 11 and 12 of the MR5 value that was
+written to the DRAM, in the clock after the maintenance unit reports that
+write done at the end of tMOD. This happens at init and at a run-time mode
+change, so the modes change only while the controller is quiesced. A later
+write of the MR5 image changes nothing until the next MR5 write to the DRAM.
 
 4. Request path
 ===============
@@ -712,20 +714,26 @@ answers exact at every accepted value.
 After reset the DRAM is held in reset with CKE low until software sets
 ``CTRL.START``. The maintenance unit then runs the DFI init handshake, keeps
 RESET_n low for ``T_INIT_RESET``, releases it, waits ``T_INIT_CKE``, raises
-CKE, waits tXPR, writes MR3, MR6, MR5, MR4, MR2, MR1 and MR0, issues ZQCL and
-waits for tZQinit and tDLLK before ``STATUS.INIT_DONE``.
+CKE and waits tXPR. It writes MR3, MR6, MR5, MR4, MR2, MR1 and MR0, each to
+every rank and each followed by tMOD, issues ZQCL to every rank and waits the
+longer of tZQinit and tDLLK before it sets ``STATUS.INIT_DONE``. Every wait
+counts memory clocks, two per clock.
 
 Each rank owes one refresh per tREFI. A refresh is issued early while the rank
-is idle, up to the pull-in limit, and otherwise postponed up to the postpone
-limit, where it becomes forced. A forced refresh blocks the rank, then issues
-PREA and REF. ZQCS follows a refresh of the same rank once
-``ZQCS_INTERVAL`` refreshes have passed.
+has no queued request, up to the pull-in limit, and otherwise postponed up to
+the postpone limit, where it becomes forced. Every refresh blocks the rank and
+then issues PREA and REF. ZQCS follows a refresh of the same rank once
+``ZQCS_INTERVAL`` refreshes have passed. In the run state a forced refresh
+goes ahead of a quiesce, and a quiesce ahead of an early refresh. A forced
+refresh is also taken during the drain of a quiesce.
 
 A mode-register write goes through a quiesce: admission stops, the queues and
-the in-flight reads drain, the ranks are blocked, PREA is issued, the register
-is written to every rank, tMOD passes, the data modes switch and admission
-restarts. Self-refresh is entered the same way after the drain, with SRE in
-place of the register write, and left when ``CTRL.SR_REQ`` clears.
+the in-flight reads drain, the ranks are blocked, PREA is issued to every
+rank, the register is written to every rank, tMOD passes, the data modes
+switch and admission restarts. Self-refresh is entered the same way after the
+drain, with every owed refresh and due ZQCS issued after the PREAs and then
+SRE to every rank. It is left when ``CTRL.SR_REQ`` clears, with SRX to every
+rank. While both are pending, the mode-register write is served first.
 
 The handshake with the scheduler is registered, so each step of a sequence
 starts one clock after the scheduler accepted the previous command. The tREFI

@@ -192,7 +192,8 @@ A pending maintenance command also stops the scheduler's own commands to its
 rank and every row command of the scheduler. When the two CAS phases differ,
 it also holds every WRITE, which would share its phase.
 
-``rank_idle_o`` is set for a rank with no valid entry in either queue.
+``rank_idle_o`` is set for a rank with no valid entry in either queue and no
+burst of that rank in the allocation register.
 ``queues_empty_o`` is low from the second clock after the clock in which a
 burst is written into a queue through the third clock after the clock of its
 CAS (its final CAS, not a merge READ). A merge slot holds it low from the

@@ -1090,9 +1090,9 @@ Registers of ports that the build does not have read 0.
      - 15:0 largest latency in controller clocks
 
 ``MRS_CMD.INDEX`` reads back, and ``GO`` reads 1 from an accepted write until
-the register has been written to every rank. A write of ``MRS_CMD`` without
-the strobe of byte 1 updates ``INDEX`` only. An error event in the same clock
-as a write 1 to clear its ``ERR_STATUS`` bit leaves the bit set, and
+tMOD has passed after the write to the last rank. A write of ``MRS_CMD``
+without the strobe of byte 1 updates ``INDEX`` only. An error event in the same
+clock as a write 1 to clear its ``ERR_STATUS`` bit leaves the bit set, and
 ``irq_o`` follows an event by two clocks.
 
 11.3 Refused accesses

@@ -770,12 +770,17 @@ module tb_pdc_csr;
   task automatic check_status_fields(string when);
     int unsigned data;
     int unsigned status_mask = 0;
+    int unsigned init_done = const_of("PDC_STATUS_INIT_DONE");
+    int unsigned sr_active = const_of("PDC_STATUS_SR_ACTIVE");
+    int unsigned mrs_busy = const_of("PDC_STATUS_MRS_BUSY");
+    int unsigned write_mode = const_of("PDC_STATUS_WRITE_MODE");
     int unsigned rq_mask = const_of("PDC_STATUS_RQ_COUNT_MASK");
     int unsigned wq_mask = const_of("PDC_STATUS_WQ_COUNT_MASK");
     int unsigned rq_shift = const_of("PDC_STATUS_RQ_COUNT_SHIFT");
     int unsigned wq_shift = const_of("PDC_STATUS_WQ_COUNT_SHIFT");
-    int unsigned flags = const_of("PDC_STATUS_INIT_DONE") | const_of("PDC_STATUS_SR_ACTIVE") |
-        const_of("PDC_STATUS_MRS_BUSY") | const_of("PDC_STATUS_WRITE_MODE");
+    int unsigned flags = init_done | sr_active | mrs_busy | write_mode;
+    bit          flags_ok;
+    bit          counts_ok;
     bit          error;
 
     foreach (regs[i]) if (regs[i].name == "PDC_STATUS") status_mask = regs[i].mask;
@@ -787,15 +792,22 @@ module tb_pdc_csr;
     reg_read(offset_of["PDC_STATUS"], data, error);
     check(!error && (data & ~status_mask) == 0, $sformatf(
           "%s STATUS %08h has bits outside the header mask %08h", when, data, status_mask));
-    check(((data & const_of("PDC_STATUS_INIT_DONE")) != 0) == maint_status.init_done &&
-              ((data & const_of("PDC_STATUS_SR_ACTIVE")) != 0) == maint_status.sr_active &&
-              ((data & const_of("PDC_STATUS_MRS_BUSY")) != 0) == maint_status.mrs_busy &&
-              ((data & const_of("PDC_STATUS_WRITE_MODE")) != 0) == sched_status.write_mode,
-          $sformatf("%s STATUS flags %08h", when, data));
-    check(((data & rq_mask) >> rq_shift) == 32'(sched_status.rq_count) &&
-              ((data & wq_mask) >> wq_shift) == 32'(sched_status.wq_count), $sformatf(
-          "%s STATUS counts %08h, rq %0d wq %0d", when, data, sched_status.rq_count,
-          sched_status.wq_count));
+
+    flags_ok = ((data & init_done) != 0) == maint_status.init_done;
+    flags_ok &= ((data & sr_active) != 0) == maint_status.sr_active;
+    flags_ok &= ((data & mrs_busy) != 0) == maint_status.mrs_busy;
+    flags_ok &= ((data & write_mode) != 0) == sched_status.write_mode;
+    check(flags_ok, $sformatf("%s STATUS flags %08h", when, data));
+
+    counts_ok = ((data & rq_mask) >> rq_shift) == 32'(sched_status.rq_count);
+    counts_ok &= ((data & wq_mask) >> wq_shift) == 32'(sched_status.wq_count);
+    check(counts_ok, $sformatf(
+          "%s STATUS counts %08h, rq %0d wq %0d",
+          when,
+          data,
+          sched_status.rq_count,
+          sched_status.wq_count
+          ));
   endtask
 
   // Directed writes that also keep the model
@@ -806,6 +818,7 @@ module tb_pdc_csr;
 
   task automatic test_boundaries();
     int unsigned depth = QUEUE_DEPTH;
+    int unsigned rt_port_mask;
 
     // Watermarks within 1..QUEUE_DEPTH and low below high
     set_field("PDC_WQ_LOW", 1, 1'b0);
@@ -859,8 +872,8 @@ module tb_pdc_csr;
 
     // Real-time port index from bit 0, enable in bit 8
     check(const_of("PDC_RT_PORT_INDEX_MASK") == (1 << PortWidth) - 1, "RT_PORT index mask");
-    check((const_of("PDC_RT_PORT_INDEX_MASK") | const_of("PDC_RT_PORT_EN")) ==
-              const_of("PDC_RT_PORT_MASK"), "RT_PORT mask");
+    rt_port_mask = const_of("PDC_RT_PORT_INDEX_MASK") | const_of("PDC_RT_PORT_EN");
+    check(rt_port_mask == const_of("PDC_RT_PORT_MASK"), "RT_PORT mask");
 
     // DM and write DBI together in the MR5 image
     set_field("PDC_MR5", const_of("PDC_MR5_DM") | const_of("PDC_MR5_WR_DBI"), 1'b1);

@@ -185,8 +185,10 @@ only on the command, its legality and the read phase, never on the CAS chosen
 in the same clock. It still arrives late, so it only clears the valid
 register. The maintenance unit registers it and takes its next step one clock
 later, while the command is in the DFI command register. For MRS,
-``{bg[0], bank}`` holds the register number and ``addr`` the opcode. The
-maintenance unit precharges a rank with PREA before REF, MRS, ZQ or SRE.
+``{bg[0], bank}`` holds the register number and ``addr`` the opcode. After
+init, the maintenance unit precharges a rank with PREA before REF, MRS, ZQCS
+or SRE. During init every bank is still closed, so MRS and ZQCL go out
+without it.
 
 A pending maintenance command also stops the scheduler's own commands to its
 rank and every row command of the scheduler. When the two CAS phases differ,

@@ -24,8 +24,7 @@ its own once software has programmed the registers and set the start bit.
 
 The build is set by the parameters below. The default build uses the first
 value of each row. ``pdc_top`` stops elaboration with a static assertion when
-a parameter other than ``ID_WIDTH`` is outside its range. ``ID_WIDTH`` is not
-checked.
+a parameter is outside its range.
 
 .. list-table::
    :header-rows: 1
@@ -1057,7 +1056,7 @@ static rule of section 11.1.
      - RT_MAX_LINES
      - dynamic
      - 4
-     - 5:0 read lines in flight on the real-time port, 2 to 32
+     - 5:0 read lines in flight on the real-time port, 2 to ``BUFFER_LINES``
    * - 0x140 + 4n
      - MR0 to MR6
      - dynamic

@@ -5,10 +5,11 @@
 module pdc_csr
   import pdc_pkg::*;
 #(
-    parameter int unsigned DQ_WIDTH    = 64,
-    parameter int unsigned RANKS       = 1,
-    parameter int unsigned QUEUE_DEPTH = 32,
-    parameter int unsigned PORTS       = 4
+    parameter int unsigned DQ_WIDTH     = 64,
+    parameter int unsigned RANKS        = 1,
+    parameter int unsigned QUEUE_DEPTH  = 32,
+    parameter int unsigned PORTS        = 4,
+    parameter int unsigned BUFFER_LINES = 32
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -439,7 +440,7 @@ module pdc_csr
         end
         AddrRefPullin: refuse = refuse || new_ref_pullin > RefLimitMax;
         AddrRtMaxLines: begin
-          refuse = new_rt_max_lines < 6'd2 || new_rt_max_lines > 6'(BufferLinesMax);
+          refuse = new_rt_max_lines < 6'd2 || new_rt_max_lines > 6'(BUFFER_LINES);
         end
         AddrMrsCmd: begin
           refuse = mrs_go && (mrs_busy || !maint_status_i.init_done || new_mrs_index > MrIndexLast);

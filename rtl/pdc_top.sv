@@ -118,6 +118,7 @@ module pdc_top
   `PDC_ASSERT_STATIC(RanksLegal, RANKS == 1 || RANKS == 2)
   `PDC_ASSERT_STATIC(QueueDepthLegal, QUEUE_DEPTH >= 8 && QUEUE_DEPTH <= QueueDepthMax)
   `PDC_ASSERT_STATIC(PortsLegal, PORTS >= 1 && PORTS <= PortsMax)
+  `PDC_ASSERT_STATIC(IdWidthLegal, ID_WIDTH >= 1 && ID_WIDTH <= pdc_axi_port_pkg::IdWidthMax)
   `PDC_ASSERT_STATIC(BufferLinesLegal, BUFFER_LINES >= 4 && BUFFER_LINES <= BufferLinesMax)
   `PDC_ASSERT_STATIC(MergeSlotsLegal, MERGE_SLOTS >= 1 && MERGE_SLOTS <= MergeSlotsMax)
 
@@ -493,10 +494,11 @@ module pdc_top
   // ===========================================================================
 
   pdc_csr #(
-      .DQ_WIDTH   (DQ_WIDTH),
-      .RANKS      (RANKS),
-      .QUEUE_DEPTH(QUEUE_DEPTH),
-      .PORTS      (PORTS)
+      .DQ_WIDTH    (DQ_WIDTH),
+      .RANKS       (RANKS),
+      .QUEUE_DEPTH (QUEUE_DEPTH),
+      .PORTS       (PORTS),
+      .BUFFER_LINES(BUFFER_LINES)
   ) u_csr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -92,6 +92,7 @@ module pdc_sched
   logic        [  QUEUE_DEPTH-1:0][  RankWidth-1:0] rd_rank;
   logic        [  QUEUE_DEPTH-1:0][  RankWidth-1:0] wr_rank;
   logic        [  QUEUE_DEPTH-1:0]                  rd_hit_ready;
+  logic        [  QUEUE_DEPTH-1:0]                  rd_rt;
   logic        [  QUEUE_DEPTH-1:0]                  wr_hit_ready;
   logic        [  QUEUE_DEPTH-1:0]                  wr_hit_merge;
   logic        [  QUEUE_DEPTH-1:0]                  wr_merge_need;
@@ -321,6 +322,7 @@ module pdc_sched
       .hit_merge_o       (),
       .merge_need_o      (),
       .top_o             (),
+      .rt_o              (rd_rt),
       .rt_eligible_o     (rt_eligible),
       .expired_eligible_o(rd_expired),
       .hold_o            (),
@@ -380,6 +382,7 @@ module pdc_sched
       .hit_merge_o       (wr_hit_merge),
       .merge_need_o      (wr_merge_need),
       .top_o             (wr_top),
+      .rt_o              (),
       .rt_eligible_o     (),
       .expired_eligible_o(wr_expired),
       .hold_o            (wr_hold),
@@ -409,6 +412,7 @@ module pdc_sched
       .rd_valid_i     (rd_valid),
       .rd_bank_i      (rd_bank),
       .rd_hit_ready_i (rd_hit_ready),
+      .rd_rt_i        (rd_rt),
       .wr_valid_i     (wr_valid),
       .wr_bank_i      (wr_bank),
       .wr_hit_ready_i (wr_hit_ready),

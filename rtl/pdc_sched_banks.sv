@@ -25,6 +25,7 @@ module pdc_sched_banks
     input logic [QUEUE_DEPTH-1:0]                  rd_valid_i,
     input logic [QUEUE_DEPTH-1:0][BankIdWidth-1:0] rd_bank_i,
     input logic [QUEUE_DEPTH-1:0]                  rd_hit_ready_i,
+    input logic [QUEUE_DEPTH-1:0]                  rd_rt_i,
     input logic [QUEUE_DEPTH-1:0]                  wr_valid_i,
     input logic [QUEUE_DEPTH-1:0][BankIdWidth-1:0] wr_bank_i,
     input logic [QUEUE_DEPTH-1:0]                  wr_hit_ready_i,
@@ -117,9 +118,15 @@ module pdc_sched_banks
   logic                  turn_write_q;
   logic                  turn_write_d;
 
+  // Banks with a queued real-time read. An age offer takes such a bank only
+  // by the handover below, so that the real-time read waits for one age
+  // holder at most.
+  logic    [BankIds-1:0] rt_want_q;
+
   // At most one age reservation per rank at a time, so the other banks of
   // the rank keep their row hits. An expired read and an expired write that
-  // could both take the rank in one clock take turns.
+  // could both take the rank in one clock take turns. The only exception is
+  // the handover below.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RankWidth-1:0] rank_of(input logic [BankIdWidth-1:0] bank);
     return bank[BankIdWidth-1-:RankWidth];
@@ -144,9 +151,11 @@ module pdc_sched_banks
   end
 
   assign rd_ready = rd_exp_req_i.valid && !holder_q[rd_exp_req_i.bank].valid &&
+      !rt_want_q[rd_exp_req_i.bank] &&
       !(issue_i.cas_valid && !issue_i.cas_write_queue &&
         (issue_i.cas_index == rd_exp_req_i.index));
   assign wr_ready = wr_exp_req_i.valid && !holder_q[wr_exp_req_i.bank].valid &&
+      !rt_want_q[wr_exp_req_i.bank] &&
       !(issue_i.cas_valid && issue_i.cas_write_queue && !issue_i.cas_merge_read &&
         (issue_i.cas_index == wr_exp_req_i.index));
   assign same_rank = (rank_of(rd_exp_req_i.bank) == rank_of(wr_exp_req_i.bank));
@@ -157,11 +166,31 @@ module pdc_sched_banks
       wr_exp_req_i.bank
   )] && !(same_rank && rd_ready && !turn_write_q);
 
+  // Handover. When a real-time holder issues its CAS, an expired entry
+  // offered for the same bank takes the bank in that clock, whatever the
+  // rank limit, so a stream of real-time reads cannot keep it out. The queues
+  // take turns when both offer the bank.
+  logic rt_release;
+  logic rd_follow_ok;
+  logic wr_follow_ok;
+  logic rd_follow;
+  logic wr_follow;
+
+  assign rt_release = issue_i.cas_valid && !issue_i.cas_write_queue &&
+      holder_q[issue_i.cas_bank].valid && holder_q[issue_i.cas_bank].rt &&
+      (holder_q[issue_i.cas_bank].index == issue_i.cas_index);
+  assign rd_follow_ok = rd_exp_req_i.valid && (rd_exp_req_i.bank == issue_i.cas_bank) &&
+      (rd_exp_req_i.index != issue_i.cas_index);
+  assign wr_follow_ok = wr_exp_req_i.valid && (wr_exp_req_i.bank == issue_i.cas_bank);
+  assign rd_follow = rt_release && rd_follow_ok && !(wr_follow_ok && turn_write_q);
+  assign wr_follow = rt_release && wr_follow_ok && !(rd_follow_ok && !turn_write_q);
+
   always_comb begin
     turn_write_d = turn_write_q;
     if (rd_ready && wr_ready && same_rank && !age_busy[rank_of(rd_exp_req_i.bank)]) begin
       turn_write_d = !turn_write_q;
     end
+    if (rt_release && rd_follow_ok && wr_follow_ok) turn_write_d = !turn_write_q;
   end
 
   for (genvar b = 0; b < BankIds; b++) begin : g_holder
@@ -172,6 +201,7 @@ module pdc_sched_banks
       logic    rt_grant;
       logic    rd_grant;
       logic    wr_grant;
+      logic    handover;
 
       always_comb begin
         holder_d = holder_q[b];
@@ -191,11 +221,11 @@ module pdc_sched_banks
           holder_d.dep_valid = 1'b0;
         end
 
-        // Grants. A real-time read takes the bank from an age holder. No grant
-        // goes to an entry that leaves in this clock.
+        // Grants. A real-time read waits for an age holder, and takes a free
+        // bank ahead of an age offer. No grant goes to an entry that leaves
+        // in this clock.
         rd_issued = issue_i.cas_valid && !issue_i.cas_write_queue;
-        rt_grant = rt_req_i.valid && (rt_req_i.bank == Bank) &&
-            !(holder_q[b].valid && holder_q[b].rt) &&
+        rt_grant = rt_req_i.valid && (rt_req_i.bank == Bank) && !holder_q[b].valid &&
             !(rd_issued && (issue_i.cas_index == rt_req_i.index));
         rd_grant = rd_exp_req_i.valid && (rd_exp_req_i.bank == Bank) &&
             !holder_q[b].valid && !(rd_issued && (issue_i.cas_index == rd_exp_req_i.index));
@@ -203,8 +233,9 @@ module pdc_sched_banks
             !holder_q[b].valid &&
             !(issue_i.cas_valid && issue_i.cas_write_queue && !issue_i.cas_merge_read &&
               (issue_i.cas_index == wr_exp_req_i.index));
-        rd_grant = rd_grant && rd_rank_ok;
-        wr_grant = wr_grant && wr_rank_ok;
+        handover = (issue_i.cas_bank == Bank);
+        rd_grant = (rd_grant && rd_rank_ok && !rt_want_q[b]) || (handover && rd_follow);
+        wr_grant = (wr_grant && wr_rank_ok && !rt_want_q[b]) || (handover && wr_follow);
 
         if (rt_grant) begin
           holder_d           = '0;
@@ -319,6 +350,7 @@ module pdc_sched_banks
   logic [BankIds-1:0]                  hit_rd_d;
   logic [BankIds-1:0]                  hit_wr_d;
   logic [BankIds-1:0]                  hit_merge_d;
+  logic [BankIds-1:0]                  rt_want_d;
 
   // Each entry's bank is decoded first, and every bank then ORs its own
   // column, so the summaries are a balanced tree rather than a chain.
@@ -341,6 +373,7 @@ module pdc_sched_banks
       need_wr_d[b]   = |(wr_in_bank[b] & wr_valid_i);
       hit_wr_d[b]    = |(wr_in_bank[b] & wr_hit_ready_i);
       hit_merge_d[b] = |(wr_in_bank[b] & wr_hit_merge_i);
+      rt_want_d[b]   = |(rd_in_bank[b] & rd_rt_i);
     end
   end
 
@@ -351,12 +384,14 @@ module pdc_sched_banks
       hit_rd_o    <= '0;
       hit_wr_o    <= '0;
       hit_merge_o <= '0;
+      rt_want_q   <= '0;
     end else begin
       need_rd_o   <= need_rd_d;
       need_wr_o   <= need_wr_d;
       hit_rd_o    <= hit_rd_d;
       hit_wr_o    <= hit_wr_d;
       hit_merge_o <= hit_merge_d;
+      rt_want_q   <= rt_want_d;
     end
   end
 

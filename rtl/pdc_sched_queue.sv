@@ -78,6 +78,7 @@ module pdc_sched_queue
     output logic [QUEUE_DEPTH-1:0]                  hit_merge_o,
     output logic [QUEUE_DEPTH-1:0]                  merge_need_o,
     output logic [QUEUE_DEPTH-1:0]                  top_o,
+    output logic [QUEUE_DEPTH-1:0]                  rt_o,
 
     // Direction control
     output logic rt_eligible_o,
@@ -164,7 +165,7 @@ module pdc_sched_queue
   logic       [QUEUE_DEPTH-1:0][MergeIdxWidth-1:0] slot_q;
 
   // Reservation and bank summaries, one clock behind the bank table
-  vec_t                                            held_q;
+  vec_t                                            age_held_q;
   vec_t                                            rt_held_q;
   vec_t                                            reserved_q;
   vec_t                                            privileged_q;
@@ -335,6 +336,7 @@ module pdc_sched_queue
 
   assign valid_o = valid_q;
   assign top_o   = valid_q & top;
+  assign rt_o    = WRITE ? '0 : valid_q & rt_class;
 
   // ===========================================================================
   // Direction flags
@@ -372,8 +374,14 @@ module pdc_sched_queue
     end
   end
 
-  assign exp_win = pick_first(valid_q & ~leaving & expired_q & ~held_q, older_q);
-  assign rt_win  = WRITE ? '0 : pick_first(valid_q & ~leaving & rt_class & ~rt_held_q, older_q);
+  // An expired entry stays offered while a real-time read holds its bank, so
+  // that it takes the bank over in the clock of the real-time CAS. A
+  // real-time read waits unoffered while an age holder has its bank, so that
+  // the real-time reads of other banks are not held up behind it.
+  assign exp_win = pick_first(valid_q & ~leaving & expired_q & ~age_held_q, older_q);
+  assign rt_win = WRITE ? '0 : pick_first(
+      valid_q & ~leaving & rt_class & ~rt_held_q & ~age_held_q, older_q
+  );
 
   always_comb begin
     rt_req_d        = '0;
@@ -597,7 +605,7 @@ module pdc_sched_queue
   // The bank of the entry being written is looked up once, and the entry
   // takes that answer instead of its own. A new entry is never the holder or
   // the write a holder waits for, because both are valid entries.
-  vec_t                      held_d;
+  vec_t                      age_held_d;
   vec_t                      rt_held_d;
   vec_t                      reserved_d;
   vec_t                      privileged_d;
@@ -622,12 +630,12 @@ module pdc_sched_queue
       is_dep = WRITE && holder.valid && !holder.write && holder.dep_valid &&
           (holder.dep_index == QueueIdxWidth'(e));
 
-      held_d[e] = holder.valid;
+      age_held_d[e] = holder.valid && !holder.rt;
       rt_held_d[e] = holder.valid && holder.rt;
       reserved_d[e] = holder.valid && !is_holder && !is_dep;
       privileged_d[e] = is_holder || is_dep;
       if (alloc_here[e]) begin
-        held_d[e]       = alloc_holder.valid;
+        age_held_d[e]   = alloc_holder.valid && !alloc_holder.rt;
         rt_held_d[e]    = alloc_holder.valid && alloc_holder.rt;
         reserved_d[e]   = alloc_holder.valid;
         privileged_d[e] = 1'b0;
@@ -637,7 +645,7 @@ module pdc_sched_queue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q       <= '0;
+      age_held_q   <= '0;
       rt_held_q    <= '0;
       reserved_q   <= '0;
       privileged_q <= '0;
@@ -648,7 +656,7 @@ module pdc_sched_queue
       hit_merge_q  <= '0;
       run_done_q   <= '0;
     end else begin
-      held_q       <= held_d;
+      age_held_q   <= age_held_d;
       rt_held_q    <= rt_held_d;
       reserved_q   <= reserved_d;
       privileged_q <= privileged_d;

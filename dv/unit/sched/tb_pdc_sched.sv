@@ -30,8 +30,9 @@ module tb_pdc_sched;
   // Directed deadlock cases, from release of the blocking condition
   localparam int unsigned DirectedBound = 400;
 
-  // Scheduler constant under test
+  // Scheduler constants under test
   localparam int unsigned WriteBurstLimit = 16;
+  localparam int unsigned TurnClocks = 64;
 
   // ===========================================================================
   // Legality model timings, controller clocks

@@ -671,6 +671,120 @@ task automatic test_bank_group_stream();
 endtask
 
 // =============================================================================
+// B5: expired entries behind a real-time stream
+// =============================================================================
+
+// Real-time reads of one row, three of them always queued, so that a
+// real-time read needs the bank in every clock
+localparam int unsigned RtStreamLines = 3;
+
+task automatic rt_stream(dram_addr_t addr);
+  int col;
+  col = 0;
+  while (stream_on) begin
+    int queued;
+    queued = 0;
+    foreach (ents[id]) if (ents[id].rt && !ents[id].issued) queued++;
+    foreach (pending[i]) if (pending[i].rt) queued++;
+    if (queued < RtStreamLines && free_ids.size() > 16) begin
+      dram_addr_t a;
+      a     = addr;
+      a.col = BurstColWidth'(col);
+      col   = (col + 1) % 64;
+      void'(push_request(1'b0, 1'b1, 1'b0, a));
+    end
+    retire_issued();
+    clocks(1);
+  end
+endtask
+
+// Four reads and two writes to another row of the bank expire behind the
+// stream, while a write that cannot issue holds the age reservation of the
+// rank. Each must issue within its age limit and one real-time reservation
+// and one age holder service per entry of the bank. A real-time read waits
+// for the three queued lines, each after one age holder at most.
+task automatic test_rt_stream_expiry();
+  localparam int unsigned BestEffort = 6;
+  localparam int unsigned StreamClocks = 2000;
+  localparam int unsigned ReadLimit = 32;
+  localparam int unsigned WriteLimit = 64;
+
+  // Two direction turns, two turnarounds, two CAS and the grant that follows
+  localparam longint HolderBound = 2 * (TurnClocks + 2) + TWtr + TRtw + 2 * TCcdL + 1;
+  localparam longint LineBound = RtPrepBound + HolderBound;
+  dram_addr_t rt_addr;
+  dram_addr_t be_addr;
+  dram_addr_t rank_addr;
+  int         be_ids    [$];
+  longint     be_wait   [int];
+  bit         seen      [longint];
+  longint     rt_worst;
+  longint     be_worst;
+  longint     bound;
+  begin_test("B5 expired entries behind a real-time stream");
+  reset_all();
+  cfg_req.rd_age_limit = 12'(ReadLimit);
+  cfg_req.wr_age_limit = 12'(WriteLimit);
+  rt_addr              = make_addr(0, 0, 1, 1, 0);
+  open_row(rt_addr);
+  stream_on = 1'b1;
+  fork
+    rt_stream(rt_addr);
+  join_none
+  clocks(40);
+  rank_addr                        = make_addr(0, 1, 2, 3, 0);
+  force_off_wr[bank_of(rank_addr)] = 1'b1;
+  void'(push_request(1'b1, 1'b0, 1'b0, rank_addr));
+  clocks(40);
+
+  be_addr = make_addr(0, 0, 1, 5, 0);
+  for (int i = 0; i < BestEffort; i++) begin
+    be_addr.col = BurstColWidth'((16 + i) << BurstBits);
+    be_ids.push_back(push_request(i >= 4, 1'b0, 1'b0, be_addr));
+  end
+
+  // Waits are taken from the entry list before issued entries retire
+  rt_worst = 0;
+  for (int t = 0; t < StreamClocks; t++) begin
+    foreach (ents[id]) begin
+      longint key;
+      key = longint'(id) * 1000000 + ents[id].t_enq;
+      if (ents[id].issued && !seen.exists(key)) begin
+        seen[key] = 1'b1;
+        if (ents[id].rt && ents[id].t_issue - ents[id].t_enq > rt_worst) begin
+          rt_worst = ents[id].t_issue - ents[id].t_enq;
+        end
+        foreach (be_ids[k]) begin
+          if (be_ids[k] == id && !ents[id].rt) be_wait[id] = ents[id].t_issue - ents[id].t_enq;
+        end
+      end
+    end
+    clocks(1);
+  end
+  stream_on                        = 1'b0;
+  force_off_wr[bank_of(rank_addr)] = 1'b0;
+
+  bound    = WriteLimit + BestEffort * LineBound;
+  be_worst = 0;
+  foreach (be_ids[k]) begin
+    if (!be_wait.exists(be_ids[k])) begin
+      fail($sformatf("best-effort entry %0d not issued while the stream ran", be_ids[k]));
+    end else if (be_wait[be_ids[k]] > be_worst) begin
+      be_worst = be_wait[be_ids[k]];
+    end
+  end
+  $display("  worst wait behind the stream: best-effort %0d, real-time %0d clocks", be_worst,
+           rt_worst);
+  if (be_worst > bound) fail($sformatf("best-effort wait above %0d clocks", bound));
+  if (rt_worst > RtStreamLines * LineBound) begin
+    fail($sformatf("real-time wait above %0d clocks", RtStreamLines * LineBound));
+  end
+  clocks(8);
+  drain(1000, "B5");
+  end_test("B5 expired entries behind a real-time stream");
+endtask
+
+// =============================================================================
 // Random traffic
 // =============================================================================
 
@@ -737,7 +851,7 @@ task automatic heavy_load(int rd_limit, int wr_limit, int count, output longint 
   reset_all();
   cfg_req.rd_age_limit = 12'(rd_limit);
   cfg_req.wr_age_limit = 12'(wr_limit);
-  age_bound_on         = 1'b0;
+  age_bound_on         = 1'b1;
   pushed               = 0;
   while (pushed < count) begin
     while (pending.size() < 4 && free_ids.size() > 16 && pushed < count) begin
@@ -776,14 +890,16 @@ task automatic test_age_limits();
            worst_short, worst_one, worst_write_short, worst_read_short);
   $display("  age limits 4095/4095: %0d clocks", worst_none);
 
-  // A limit must not lengthen the worst wait beyond that with no limit. The
-  // margin of a quarter covers the spread that the schedule alone gives.
+  // Every pair is held to the progress bound. Pairs are not compared with
+  // each other, because each draws its own schedule and the worst waits of
+  // two schedules differ by more than a hundred clocks with the same limits.
   begin_test("Age limits bound the worst wait");
-  if (worst_reset * 4 > worst_none * 5) fail("reset age limits lengthen the worst wait");
-  if (worst_short * 4 > worst_none * 5) fail("age limits of 0 lengthen the worst wait");
-  if (worst_one * 4 > worst_none * 5) fail("age limits of 1 lengthen the worst wait");
-  if (worst_write_short * 4 > worst_none * 5) fail("a write limit of 0 lengthens the worst wait");
-  if (worst_read_short * 4 > worst_none * 5) fail("a read limit of 0 lengthens the worst wait");
+  if (worst_reset > ProgressBound) fail("reset age limits exceed the progress bound");
+  if (worst_short > ProgressBound) fail("age limits of 0 exceed the progress bound");
+  if (worst_one > ProgressBound) fail("age limits of 1 exceed the progress bound");
+  if (worst_write_short > ProgressBound) fail("a write limit of 0 exceeds the progress bound");
+  if (worst_read_short > ProgressBound) fail("a read limit of 0 exceeds the progress bound");
+  if (worst_none > ProgressBound) fail("no age limit exceeds the progress bound");
   end_test("Age limits bound the worst wait");
 endtask
 
@@ -807,6 +923,7 @@ initial begin
   test_holder_unissuable_hits();
   test_holder_takes_expired_slot();
   test_write_burst_limit();
+  test_rt_stream_expiry();
   test_bank_group_stream();
   test_watermark_start();
   test_random(1'b0, 4000, "Random traffic, DM on");

@@ -508,14 +508,28 @@ clocks, and the bank table lags the choice by one. A new entry joins its queue
 in clock 2, after its ACT-only offer, so a row hit can have its first CAS in
 clock 4.
 
-A bank is reserved by the oldest real-time read that needs it, which also
-takes the bank from an age holder, or otherwise by an age-expired entry. In
-every clock each queue offers its oldest expired entry whose bank is not
-reserved, and the offer is registered, so a grant comes one clock after it.
-A rank holds at most one age reservation at a time, and when an
-expired read and an expired write could both take one rank in the same clock,
-the two queues take turns. The reservation lasts until the holder's CAS has
-issued.
+A bank is reserved by a real-time read or by an age-expired entry, and a
+reservation is never taken from its holder. In every clock the read queue
+offers its oldest real-time read whose bank holds no reservation, and each
+queue offers its oldest expired entry whose bank holds no age reservation.
+The offers are registered, so a grant comes one clock after the offer. An
+expired entry takes a free bank only while no real-time read is queued for
+that bank. A rank holds at most one age reservation at a time, and when an
+expired read and an expired write could both take one rank in the same
+clock, the two queues take turns. The reservation lasts until the holder's
+CAS has issued.
+
+An expired entry stays offered while a real-time read holds its bank. In the
+clock in which the command register holds the CAS of a real-time holder, an
+expired entry offered for the same bank takes the reservation over, even when
+its rank already holds an age reservation. When both queues offer that bank,
+they take turns. Real-time reads that keep one bank reserved therefore cannot
+hold an expired entry back. Once its queue offers it, the entry takes the
+bank at the end of the real-time reservation in progress, or of the next one
+when the other queue has the turn. A real-time read whose bank has an age
+holder is not offered, so the real-time reads of other banks still take
+their banks, and no other expired entry can take the bank after that holder.
+A real-time read therefore waits for at most one age holder.
 
 The write that the holder depends on is exempt from both kinds of
 reservation. Its ACT, PRE and CAS are never stopped by the reservation, and it
@@ -546,19 +560,66 @@ clocks. A bank takes a CAS at most every tCCD_L, which is at least 5 tCK (3
 clocks), so the largest run served before the gate closes is ``MinRun`` + 1
 (5) CAS.
 
-These limits keep an age limit from lengthening the worst wait. Without them,
-every bank could hold an age reservation at once, and each holder cut the
-row-hit run of its bank to one CAS, so the row changes of every bank were
-serialized. One reservation per rank alone still left short limits above the
-worst wait with no limit, and a run of ``MinRun`` CAS alone let a holder wait
-for hits that could not issue.
+Waiting for one age holder adds its service to every real-time line of the
+real-time bound. The holder may need the other direction after a full turn of
+the current one, and a partial write, or a read whose write needs a merge,
+adds a merge READ and a second turn. The holder prepares its bank during the
+first turn, because its PRE and ACT are allowed in either direction mode. The
+table below gives the added time per real-time line in memory clocks, at the
+reset timings with read DBI off, ``TurnClocks`` = 64 and ``RunClocks`` = 32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Expression
+     - tCK
+   * - First turn, or the run and bank preparation of the holder
+     - max(2 x (TurnClocks + 2), 2 x (RunClocks + 3) + tRP + tFAW + tRCD)
+     - 132
+   * - Merge READ and its data
+     - tCCD_L + RL + 4 + tphy_rdlat
+     - 35
+   * - Second turn
+     - 2 x (TurnClocks + 2)
+     - 132
+   * - Turnarounds
+     - (CWL + 4 + tWTR_L) + (RL + 6 - CWL)
+     - 33
+   * - CAS of the holder and of its write
+     - 2 x tCCD_L
+     - 12
+   * - Grant to the waiting real-time read
+     - 1 controller clock
+     - 2
+   * - Total
+     -
+     - 346
+
+The real-time read then prepares its bank within the bank preparation that
+its own line already counts, as long as the write recovery after the holder's
+WRITE (CWL + 4 + tWR, 31 tCK at reset) is no longer than tRAS (36 tCK). Like
+the write service term of the bound, the table counts no wait for a merge
+slot, which the holder takes under the same rule as the write that a
+real-time read depends on.
+
+The rank limit and the row-hit run keep short age limits from serializing the
+row changes of a rank. Without them, every bank could hold an age reservation
+at once, and each holder cut the row-hit run of its bank to one CAS, so the
+row changes of every bank were serialized. One reservation per rank alone
+still left short limits above the worst wait with no limit, and a run of
+``MinRun`` CAS alone let a holder wait for hits that could not issue.
 
 The limits were chosen by measurement, and no bound on the best-effort wait is
-derived from them. The scheduler's unit testbench keeps both queues full with
-reads and writes spread over four rows of every bank and prints the worst wait
-from queue write to CAS of a best-effort burst. The table below gives that
-wait on the default build for seeds 1 to 3, in clocks. No wait reaches a limit
-of 4095, so the last row is the worst wait with no age limit.
+derived from them. The rules make every entry progress, because expired
+entries take the reservations one at a time, a holder closes a row after a
+bounded run and the two directions take turns of bounded length. They do not
+make the worst wait under an age limit as short as the worst wait without
+one. The scheduler's unit testbench keeps both queues full with reads and
+writes spread over four rows of every bank and prints the worst wait from
+queue write to CAS of a best-effort burst. The table below gives that wait on
+the default build for seeds 1 to 3, in clocks. No wait reaches a limit of
+4095, so the last row is the worst wait with no age limit.
 
 .. list-table::
    :header-rows: 1
@@ -568,36 +629,40 @@ of 4095, so the last row is the worst wait with no age limit.
      - Seed 2
      - Seed 3
    * - 256 and 512 (reset)
-     - 600
-     - 659
-     - 751
+     - 616
+     - 677
+     - 664
    * - 0 and 0
-     - 718
-     - 784
-     - 763
+     - 780
+     - 705
+     - 692
    * - 1 and 1
-     - 723
-     - 671
-     - 718
+     - 708
+     - 646
+     - 668
    * - 4095 and 0
-     - 742
-     - 876
-     - 761
+     - 821
+     - 694
+     - 785
    * - 0 and 4095
-     - 732
-     - 680
-     - 771
+     - 659
+     - 685
+     - 888
    * - 4095 and 4095
-     - 665
-     - 641
-     - 667
+     - 733
+     - 781
+     - 742
 
-The stimulus follows the queue room, so the schedule alone moves a worst wait
-by more than a hundred clocks between seeds, and the differences between rows
-of one seed are of the same size. The unit testbench fails when a limited
-worst wait exceeds the worst wait with no limit of the same run by more than
-a quarter. Only seed 1 is part of the regular test run. Seed 2 exceeds that
-margin with a write limit of 0 (876 against 641 clocks).
+Each row draws its own stimulus, which follows the queue room, so the schedule
+alone moves a worst wait by more than a hundred clocks. This load has no
+real-time reads, so the real-time rules above act nowhere in it, but the tests
+that run before it now leave the random generator in another state. Before the
+handover, seed 2 gave 876 clocks for the limits 4095 and 0 against 641 with no
+limit, and it now gives 694 against 781. A margin between two rows is
+therefore not a property of the design. The testbench fails when any entry of
+any row waits longer than 2,000 clocks, the progress bound of its random
+tests, and an age limit that let one direction keep its mode for as long as
+the other direction's limit would exceed it (finding B4 of the design review).
 
 5.3 Direction and write drain
 -----------------------------
@@ -620,7 +685,7 @@ other direction's limit. Write mode also ends after ``TurnClocks`` (64) clocks w
 an expired read waits, because a write turn may have no WRITE it can issue,
 and a read turn is bounded the same way. ``WriteBurstLimit`` is 16. A
 real-time read counts as eligible only when its dependency is settled and no
-older real-time read holds its bank. Only an entry that may use its bank
+other entry holds its bank. Only an entry that may use its bank
 under the reservations holds, starts or ends a direction. An expired read ends write
 mode at once when every queued write is blocked by a reservation, and an
 expired read that waits on a write claims no turn. Row commands may prepare banks for the

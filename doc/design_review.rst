@@ -316,3 +316,70 @@ The findings are numbered B1 to B8.
      - The table is given per seed as a measurement, with the margin the
        bench applies.
      - ``unit-sched`` case "Age limits bound the worst wait"
+
+1.5 Best-effort wait behind real-time reservations
+--------------------------------------------------
+
+Finding B5 was left open by the review of section 1.4 and has since been
+fixed by a handover of the bank from a real-time holder to an expired entry
+(architecture section 5.2). The failing case and the cases that the fix had
+to settle are listed below. They are numbered C1 to C5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Three real-time reads of row 1 of bank 1 are queued at all times, and
+       reads and writes of row 5 of the same bank pass their age limits. A
+       new real-time read takes the bank as soon as the last one issues, and
+       takes it from an age holder too, so the expired entries wait for as
+       long as the stream lasts.
+     - high
+     - A real-time read no longer takes a bank from an age holder. An
+       expired entry stays offered while a real-time read holds its bank,
+       and takes the bank in the clock of the real-time CAS. The queues take
+       turns when both offer the bank.
+     - ``unit-sched`` case "B5 expired entries behind a real-time stream",
+       which fails on the earlier RTL
+   * - C2
+     - In C1 an expired write of another bank, which cannot issue, holds
+       the age reservation of the rank. The expired entries of bank 1 cannot
+       take the bank under the rank limit, and the stream takes it back.
+     - high
+     - The handover ignores the rank limit, so a rank can hold a second age
+       reservation, taken over from a real-time holder.
+     - ``unit-sched`` case "B5 expired entries behind a real-time stream"
+   * - C3
+     - With C1 fixed, the oldest real-time read waits for an expired write
+       that holds its bank, and the single real-time offer stays on that
+       read. A younger real-time read of another bank gets no reservation
+       and does not issue, but it counts as eligible and keeps read mode, so
+       the write never issues either.
+     - high
+     - A real-time read whose bank has an age holder is not offered, so the
+       younger read takes its bank and issues.
+     - ``unit-sched`` case "Random traffic, DM off" on seed 2, which hung
+       without the fix
+   * - C4
+     - With C3 fixed, the waiting real-time read is offered again two clocks
+       after the age holder's CAS. Another expired entry of the bank can be
+       granted first, and so on for every expired entry of the bank.
+     - high
+     - An expired entry takes a free bank only while no real-time read is
+       queued for it, and otherwise only by the handover.
+     - not exercised by a directed case. ``target2`` and ``target2_rmw``
+       measure the real-time bound
+   * - C5
+     - A real-time read now waits for the age holder of its bank, which may
+       need a merge and two direction turns. The real-time bound of the
+       README counts no such wait.
+     - high
+     - The bound adds the service of one age holder to every real-time line
+       (architecture section 5.2).
+     - ``target2``, ``target2_rmw``

@@ -526,9 +526,9 @@ differ at DQ 16 and 32.
      - B in AW order
    * - Requests from different ports to one bank
      - served in an order chosen by the scheduler. A request past its age
-       limit goes ahead of row hits, but not of the real-time port, so a
-       bank that real-time reads keep reserved without a gap holds it back
-       for as long as they last
+       limit goes ahead of row hits. Real-time reads of its bank may go
+       first, but each of them is followed by an expired request of that
+       bank, so real-time reads that keep the bank busy cannot hold it back
 
 7.2 Mode changes, refresh and self-refresh with traffic
 -------------------------------------------------------

@@ -526,9 +526,10 @@ differ at DQ 16 and 32.
      - B in AW order
    * - Requests from different ports to one bank
      - served in an order chosen by the scheduler. A request past its age
-       limit goes ahead of row hits. Real-time reads of its bank may go
-       first, but each of them is followed by an expired request of that
-       bank, so real-time reads that keep the bank busy cannot hold it back
+       limit goes ahead of row hits. Real-time reads of its bank may still go
+       first, but the bank passes to expired requests between them, so
+       real-time reads that keep the bank busy cannot hold an expired
+       request back
 
 7.2 Mode changes, refresh and self-refresh with traffic
 -------------------------------------------------------

@@ -764,8 +764,8 @@ task automatic test_rt_stream_expiry();
   stream_on                        = 1'b0;
   force_off_wr[bank_of(rank_addr)] = 1'b0;
 
-  bound    = WriteLimit + BestEffort * LineBound;
-  be_worst = 0;
+  bound                            = WriteLimit + BestEffort * LineBound;
+  be_worst                         = 0;
   foreach (be_ids[k]) begin
     if (!be_wait.exists(be_ids[k])) begin
       fail($sformatf("best-effort entry %0d not issued while the stream ran", be_ids[k]));

@@ -534,9 +534,10 @@ differ at DQ 16 and 32.
      - B in AW order
    * - Requests from different ports to one bank
      - served in an order chosen by the scheduler. A request past its age
-       limit goes ahead of row hits, but not of the real-time port, so a
-       bank that real-time reads keep reserved without a gap holds it back
-       for as long as they last
+       limit goes ahead of row hits. Real-time reads of its bank may still go
+       first, but the bank passes to expired requests between them, so
+       real-time reads that keep the bank busy cannot hold an expired
+       request back
 
 7.2 Mode changes, refresh and self-refresh with traffic
 -------------------------------------------------------

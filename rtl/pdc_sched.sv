@@ -577,6 +577,7 @@ module pdc_sched
   // ===========================================================================
 
   logic [RanksMax-1:0] rank_idle_d;
+  logic [RanksMax-1:0] rank_queued;
   logic                queues_empty_d;
   logic                entries_valid;
   logic                entries_valid_q;
@@ -589,8 +590,10 @@ module pdc_sched
         rd_here[e] = rd_valid[e] && (rd_rank[e] == RankWidth'(r));
         wr_here[e] = wr_valid[e] && (wr_rank[e] == RankWidth'(r));
       end
-      rank_idle_d[r] = !(|rd_here) && !(|wr_here) &&
-          !(new_q.valid && (new_q.req.addr.rank == RankWidth'(r)));
+      rank_queued[r] = |rd_here || |wr_here ||
+          (new_q.valid && (new_q.req.addr.rank == RankWidth'(r)));
+      rank_idle_d[r] = !rank_queued[r] &&
+          !(qreq_valid_i && (qreq_i.addr.rank == RankWidth'(r)));
     end
   end
 
@@ -613,6 +616,10 @@ module pdc_sched
       queues_empty_o  <= queues_empty_d;
     end
   end
+
+  // The flag is registered, so it also clears for a request arriving now,
+  // which is in new_q when pdc_maint reads the flag.
+  `PDC_ASSERT(IdleRankHasNothingQueued, (rank_idle_o & rank_queued) == '0)
 
   // ===========================================================================
   // Assertions

@@ -157,6 +157,7 @@ module pdc_maint
   logic                       refresh_run;
   logic      [  RanksMax-1:0] ref_force;
   logic      [  RanksMax-1:0] ref_want;
+  logic      [  RanksMax-1:0] early_ready;
   logic      [  RanksMax-1:0] ref_owed;
   logic      [  RanksMax-1:0] zqcs_due;
   logic      [  RanksMax-1:0] ref_done;
@@ -173,9 +174,16 @@ module pdc_maint
   assign last_rank = (rank_q == LastRank);
   assign zq_wait = (cfg_i.zqinit > cfg_i.dllk) ? WaitWidth'(cfg_i.zqinit) : WaitWidth'(cfg_i.dllk);
 
+  // A pending command stops every row command of the scheduler, so an early
+  // refresh starts only once its PREA is legal. Otherwise a chain of early
+  // refreshes on an idle rank holds the busy rank for tRFC each.
+  for (genvar r = 0; r < RanksMax; r++) begin : g_early
+    assign early_ready[r] = ref_want[r] && (|legal_now_i.prea[r]);
+  end
+
   // Lowest rank first
   assign force_rank = ref_force[0] ? '0 : RankWidth'(1);
-  assign want_rank = ref_want[0] ? '0 : RankWidth'(1);
+  assign want_rank  = early_ready[0] ? '0 : RankWidth'(1);
 
   // ===========================================================================
   // Sequencer
@@ -325,7 +333,7 @@ module pdc_maint
           admit_d = 1'b0;
           guard_d = DrainGuard;
           state_d = StDrain;
-        end else if (|ref_want) begin
+        end else if (|early_ready) begin
           block_d[want_rank] = 1'b1;
           ref_rank_d         = want_rank;
           cmd_d              = make_cmd(CMD_PREA, want_rank, '0, '0);
@@ -589,8 +597,9 @@ module pdc_maint
   `PDC_ASSERT_KNOWN(OutputsKnown, {status_o, dfi_ctrl_o, admit_en_o, port_enable_o, rank_block_o,
                                    maint_cmd_valid_o})
 
-  `PDC_COVER(PulledInRefresh,
-             (state_q == StRun) && !(|ref_force) && (|ref_want) && !mrs_pending_q && !ctrl_i.sr_req)
+  `PDC_COVER(
+      PulledInRefresh,
+      (state_q == StRun) && !(|ref_force) && (|early_ready) && !mrs_pending_q && !ctrl_i.sr_req)
   `PDC_COVER(ForcedRefreshWhileDraining, (state_q == StDrain) && (|ref_force))
   `PDC_COVER(ZqcsAfterRefresh, (state_q == StZqcs) && accepted)
   `PDC_COVER(SelfRefreshEntered, sr_active_q)

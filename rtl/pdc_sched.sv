@@ -592,8 +592,7 @@ module pdc_sched
       end
       rank_queued[r] = |rd_here || |wr_here ||
           (new_q.valid && (new_q.req.addr.rank == RankWidth'(r)));
-      rank_idle_d[r] = !rank_queued[r] &&
-          !(qreq_valid_i && (qreq_i.addr.rank == RankWidth'(r)));
+      rank_idle_d[r] = !rank_queued[r] && !(qreq_valid_i && (qreq_i.addr.rank == RankWidth'(r)));
     end
   end
 

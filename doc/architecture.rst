@@ -194,8 +194,10 @@ A pending maintenance command also stops the scheduler's own commands to its
 rank and every row command of the scheduler. When the two CAS phases differ,
 it also holds every WRITE, which would share its phase.
 
-``rank_idle_o`` is set for a rank with no valid entry in either queue and no
-burst of that rank in the allocation register.
+``rank_idle_o`` is set for a rank with no valid entry in either queue, no
+burst of that rank in the allocation register and none arriving from the
+arbiter in that clock, so the maintenance unit never sees a rank idle in the
+clock in which its first request is being allocated.
 ``queues_empty_o`` is low from the second clock after the clock in which a
 burst is written into a queue through the third clock after the clock of its
 CAS (its final CAS, not a merge READ). A merge slot holds it low from the
@@ -789,7 +791,10 @@ counts memory clocks, two per clock.
 
 Each rank owes one refresh per tREFI. A refresh is issued early while the rank
 has no queued request, up to the pull-in limit, and otherwise postponed up to
-the postpone limit, where it becomes forced. Every refresh blocks the rank and
+the postpone limit, where it becomes forced. An early refresh starts only in a
+clock in which its PREA is legal, because a pending maintenance command stops
+every row command of the scheduler and would hold the other rank's traffic
+for up to tRFC. Every refresh blocks the rank and
 then issues PREA and REF. ZQCS follows a refresh of the same rank once
 ``ZQCS_INTERVAL`` refreshes have passed. In the run state a forced refresh
 goes ahead of a quiesce, and a quiesce ahead of an early refresh. A forced

@@ -407,7 +407,7 @@ module pdc_maint
       end
 
       // Every owed refresh is paid before SRE, so the count entering
-      // self-refresh is zero or a pulled-in credit, which SRE discards.
+      // self-refresh is zero or a pulled-in credit, which is kept.
       StSrRef: begin
         if (accepted && (cmd_q.op == CMD_ZQCS)) begin
           zqcs_done[rank_q] = 1'b1;

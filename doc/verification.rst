@@ -184,12 +184,12 @@ known failures. The number of runs per build is given below.
    * - ``default``
      - 16
      - 23
-     - 9
+     - 11
      - 3
    * - ``dq32_x8_r2``
      - 7
      - 11
-     - 4
+     - 5
      - 2
    * - ``dq16_r2_p1``
      - 6
@@ -199,7 +199,7 @@ known failures. The number of runs per build is given below.
    * - ``dq16_x8_d24``
      - 4
      - 4
-     - 3
+     - 4
      - 0
 
 The tests are listed below.
@@ -289,6 +289,18 @@ The tests are listed below.
    * - ``rt_reserve_edge``
      - best-effort line reads with ``RT_RESERVE`` at the queue depth less
        one line, with the real-time class on and off
+   * - ``rt_bank_stream``
+     - the real-time port keeps ``RT_MAX_LINES`` line reads in flight to one
+       bank, on one row and then on three, then to a neighbouring bank,
+       with refresh off. Another port sends single reads and writes to other
+       rows of the first bank, one at a time, with both age limits at 32
+       clocks. Each must complete (last beat or last WRITE) within a bound
+       derived from the programmed timings and the age limit. The bound adds
+       admission, the age limit and the read return to one real-time
+       reservation and one turn of its own per burst of the line. Each of
+       these prepares the bank (tRAS + tRP + tFAW + tRCD) and issues a CAS,
+       and the turn also changes direction. The real-time bound of target 2
+       must hold
    * - ``quiesce_sr``, ``quiesce_mrs``
      - queues filled with row misses, then self-refresh or a mode-register
        write requested. Every queued READ and WRITE reaches the DFI and every

@@ -947,6 +947,259 @@ package pdc_tb_cfg_tests_pkg;
   endclass
 
   // ===========================================================================
+  // Real-time stream holding one bank
+  // ===========================================================================
+
+  // The real-time port keeps its lines in flight to one bank while another
+  // port sends single reads and writes to other rows of that bank, one at a
+  // time. A last phase streams to a neighbouring bank instead. Refresh is off
+  // and the run ends before eight refreshes are owed, so no maintenance falls
+  // inside a wait.
+  class test_rt_bank_stream extends pdc_tb_cfg_test;
+    localparam int unsigned RtPort = 0;
+    localparam int unsigned AgeLimit = 32;
+    localparam int unsigned RtBankGroup = 0;
+    localparam int unsigned RtBank = 1;
+    localparam int unsigned RtRow = 16'h0200;
+    localparam int unsigned BeRow = 16'h0300;
+    localparam int unsigned BeRequests = 6;
+    localparam int unsigned PhyReadLatency = 10;
+
+    pdc_tb_burst_map burst_map;
+    int unsigned     best_effort;
+    int unsigned     rt_lines;
+    int unsigned     rt_bank;
+    int unsigned     rt_rows;
+    int unsigned     rt_next;
+    bit              streaming;
+    bit              paused;
+    bit              watching;
+    int unsigned     dfi_next;
+    longint unsigned write_cycles[longint unsigned][$];
+    int unsigned     rt_reads;
+    longint unsigned wait_bound;
+    longint unsigned worst_read;
+    longint unsigned worst_write;
+    int unsigned     late;
+
+    function new(pdc_tb_env env);
+      super.new(env);
+      burst_map = new();
+    endfunction
+
+    // Best-effort wait bound in controller clocks, from the AR or AW
+    // handshake to the last beat of a read or the last WRITE of a write. In
+    // memory clocks it adds 8 for admission, pick and DFI register, the W
+    // beats of a line and the age limit. Then every burst of the line waits
+    // for one real-time reservation (4 for offer and grant, tRAS + tRP + tFAW
+    // + tRCD to prepare the bank, tCCD_L) and takes its own turn (the same
+    // with the longer direction turn), and the read return ends it
+    // (trddata_en + tphy_rdlat + 4 + 2).
+    function longint unsigned derive_bound();
+      longint unsigned prepare = env.programmed["T_RAS"] + env.programmed["T_RP"] +
+          env.programmed["T_FAW"] + env.programmed["T_RCD"];
+      longint unsigned write_to_read = env.programmed["T_CWL"] + 4 + env.programmed["T_WTR_L"];
+      longint unsigned read_to_write = env.programmed["T_CL"] + 6 - env.programmed["T_CWL"];
+      longint unsigned turn = (write_to_read > read_to_write) ? write_to_read : read_to_write;
+      longint unsigned reservation = 4 + prepare + env.programmed["T_CCD_L"];
+      longint unsigned service = 4 + prepare + turn + env.programmed["T_CCD_L"];
+      longint unsigned read_return = env.programmed["DFI_RDDATA_EN"] + PhyReadLatency + 4 + 2;
+      longint unsigned memory_clocks = 8 + 2 * (LineBytes / build.bus_bytes) + 2 * AgeLimit +
+          bursts_per_line() * (reservation + service) + read_return;
+      return (memory_clocks + 1) / 2;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Streams and pin records
+    // -------------------------------------------------------------------------
+
+    function longint unsigned rt_address();
+      int unsigned row = RtRow + rt_next % rt_rows;
+      int unsigned column = (rt_next / rt_rows) % 128;
+      rt_next++;
+      return compose(0, RtBankGroup, rt_bank, row, column);
+    endfunction
+
+    // An AR stays presented, so the port refills as soon as a line completes
+    task rt_feed();
+      while (streaming) begin
+        if (!paused && env.axi[RtPort].pending() < 2 * rt_lines)
+          env.axi[RtPort].send(line_txn(0, RtPort, rt_address(), rt_next % 4));
+        @(negedge env.sys.clk);
+      end
+    endtask
+
+    function void take_command(dfi_record_t record);
+      burst_map.follow_row(record);
+      if (record.cmd == DfiWr) write_cycles[burst_map.command_key(record)].push_back(record.cycle);
+      if (record.cmd == DfiRd && record.rank == 0 && record.bank_group == RtBankGroup &&
+          record.bank == rt_bank)
+        rt_reads++;
+    endfunction
+
+    task watch();
+      while (watching) begin
+        @(negedge env.sys.clk);
+        #2ps;
+        while (dfi_next < dfi_log.size()) begin
+          take_command(dfi_log[dfi_next]);
+          dfi_next++;
+        end
+      end
+    endtask
+
+    // Cycle of the last WRITE of every burst of a write after its AW, or 0
+    function longint unsigned written(pdc_tb_txn txn);
+      longint unsigned keys     [$];
+      longint unsigned last = 0;
+
+      if (!txn.addr_accepted) return 0;
+      burst_map.transaction_keys(txn, keys);
+      foreach (keys[i]) begin
+        longint unsigned seen = 0;
+        if (write_cycles.exists(keys[i])) begin
+          foreach (write_cycles[keys[i]][c]) begin
+            if (write_cycles[keys[i]][c] >= txn.addr_cycle) seen = write_cycles[keys[i]][c];
+          end
+        end
+        if (seen == 0) return 0;
+        if (seen > last) last = seen;
+      end
+      return last;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // One best-effort request
+    // -------------------------------------------------------------------------
+
+    // A request still open at twice the bound is an error. The stream then
+    // pauses until the request completes, so the run goes on.
+    task request(pdc_tb_txn txn, string label);
+      longint unsigned sent = cycle;
+      longint unsigned done = 0;
+      longint unsigned waited;
+      int unsigned     rt_before = rt_reads;
+
+      env.axi[best_effort].send(txn);
+      while (done == 0) begin
+        @(negedge env.sys.clk);
+        #3ps;
+        if (txn.write) done = written(txn);
+        else if (txn.response_done) done = txn.response_cycle;
+        if (done == 0 && !paused && cycle - sent > 2 * wait_bound) begin
+          tb_error($sformatf(
+                   "%s: %s still open %0d clocks after it was sent, %0d READs of the stream meanwhile",
+                   label,
+                   txn.describe(),
+                   cycle - sent,
+                   rt_reads - rt_before
+                   ));
+          paused = 1;
+        end
+      end
+
+      waited = done - txn.addr_cycle;
+      if (txn.write && waited > worst_write) worst_write = waited;
+      if (!txn.write && waited > worst_read) worst_read = waited;
+      if (waited > wait_bound) late++;
+      tb_info($sformatf(
+              "%s: %s waited %0d clocks, %0d READs of the stream meanwhile",
+              label,
+              txn.describe(),
+              waited,
+              rt_reads - rt_before
+              ));
+      if (waited > wait_bound && !paused)
+        tb_error($sformatf(
+                 "%s: %s waited %0d clocks, bound %0d", label, txn.describe(), waited, wait_bound));
+      paused = 0;
+    endtask
+
+    // Writes and reads alternate, and every other read returns a line just
+    // written
+    task phase(string label, int unsigned bank, int unsigned rows);
+      longint unsigned written_lines[$];
+
+      rt_bank   = bank;
+      rt_rows   = rows;
+      rt_next   = 0;
+      streaming = 1;
+      fork
+        rt_feed();
+      join_none
+      wait_clocks(200);
+
+      for (int i = 0; i < BeRequests; i++) begin
+        int unsigned     row = BeRow + $urandom_range(0, 3);
+        longint unsigned addr = compose(0, RtBankGroup, RtBank, row, $urandom_range(0, 127));
+        if (i % 2 == 0) begin
+          request(line_txn(1, best_effort, addr, i % 4), label);
+          written_lines.push_back(addr);
+        end else if (i % 4 == 1) begin
+          request(line_txn(0, best_effort, written_lines[$], i % 4), label);
+        end else begin
+          request(line_txn(0, best_effort, addr, i % 4), label);
+        end
+        wait_clocks($urandom_range(20, 120));
+      end
+
+      streaming = 0;
+      env.drain();
+    endtask
+
+    virtual task run();
+      int unsigned refreshes;
+      int unsigned rt_max;
+      int unsigned rt_bound = test_target2::Bound;
+
+      if (build.ports < 2) begin
+        tb_error("rt_bank_stream needs two ports");
+        return;
+      end
+
+      // As in target 2, the first read beat comes 10 memory clocks after the
+      // read enable
+      pdc_dram_cfg_pkg::cfg.read_delay       = 3;
+      pdc_dram_cfg_pkg::cfg.read_gap_percent = 0;
+      env.overrides["RD_AGE_LIMIT"]          = AgeLimit;
+      env.overrides["WR_AGE_LIMIT"]          = AgeLimit;
+      start_up(0, 0);
+      best_effort = port_of(1);
+      rt_lines    = reset_value("RT_MAX_LINES");
+      set_backpressure(0, 0);
+      env.axi[RtPort].max_reads = 2 * rt_lines;
+      wait_bound                = derive_bound();
+      tb_info($sformatf(
+              "rt_bank_stream: age limits %0d, best-effort bound %0d clocks", AgeLimit, wait_bound
+              ));
+
+      env.reg_write("STATS_CLEAR", 1 << RtPort);
+      env.scoreboard.clear_stats(RtPort);
+      refreshes = dfi_counts[DfiRef];
+      dfi_next  = 0;
+      watching  = 1;
+      fork
+        watch();
+      join_none
+
+      phase("one row", RtBank, 1);
+      phase("three rows", RtBank, 3);
+      phase("other bank", (RtBank + 1) % 4, 1);
+      watching = 0;
+
+      rt_max   = env.scoreboard.stats[RtPort].latency_max;
+      $display(
+          "rt_bank_stream: worst best-effort read %0d, write %0d clocks (bound %0d), %0d late, real-time max %0d (limit %0d)",
+          worst_read, worst_write, wait_bound, late, rt_max, rt_bound);
+      if (rt_max > rt_bound)
+        tb_error($sformatf(
+                 "real-time read latency %0d above the bound of %0d clocks", rt_max, rt_bound));
+      if (dfi_counts[DfiRef] != refreshes)
+        tb_error($sformatf("%0d refreshes inside the run", dfi_counts[DfiRef] - refreshes));
+    endtask
+  endclass
+
+  // ===========================================================================
   // Factory
   // ===========================================================================
 
@@ -970,6 +1223,10 @@ package pdc_tb_cfg_tests_pkg;
       end
       "rt_reserve_edge": begin
         test_rt_reserve_edge t = new(env);
+        return t;
+      end
+      "rt_bank_stream": begin
+        test_rt_bank_stream t = new(env);
         return t;
       end
       default: return null;

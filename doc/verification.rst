@@ -184,7 +184,7 @@ known failures. The number of runs per build is given below.
    * - ``default``
      - 16
      - 23
-     - 11
+     - 12
      - 3
    * - ``dq32_x8_r2``
      - 7
@@ -275,7 +275,16 @@ The tests are listed below.
        worst best-effort wait from AR to the READ of its first line and from
        B to the WRITE is measured at the pins, and the shortest limits must
        not give a longer worst wait than the largest. The real-time bound
-       must hold in every run
+       must hold in every run. Each wait is also split at the pins into the
+       clocks an AR or AW is held, AW to B, AR or B to the CAS and the read
+       return, and the mean counts of read bursts accepted and not yet read
+       and of written bursts answered and not yet written are printed
+   * - ``be_wait_order``
+     - ``be_wait``, failing when a row hit of a write that is surely within
+       its age limit (less than ``WR_AGE_LIMIT`` since its AW) is served
+       while a write of the same bank surely past its limit (more than
+       ``WR_AGE_LIMIT`` and 64 clocks since its B) waits. Only bursts
+       written by one AW so far are compared
    * - ``write_hold_stream``
      - write throughput of a streaming port alone and beside a port that
        rewrites one line with narrow or partial writes. The streaming port

@@ -301,37 +301,123 @@ package pdc_tb_cfg_tests_pkg;
   // ===========================================================================
 
   // Target 2 traffic, with every best-effort burst timed at the pins from its
-  // AR or B to its CAS on the DFI
+  // AR or B to its CAS on the DFI. The printout splits each wait at the pins:
+  // the AR or AW held by ready, the time before the queue (AW to B for a
+  // write, and for a read the bursts accepted but not yet read, against the
+  // admission level), the time in the queue and the read return.
   class test_be_wait extends test_target2;
     localparam int unsigned RtPort = 0;
+    localparam int unsigned OrderSlack = 64;
 
     pdc_tb_burst_map burst_map;
     bit              watching;
     int unsigned     dfi_next;
-    pdc_tb_txn       read_owner[longint unsigned]    [$];
-    bit              read_first[longint unsigned]    [$];
-    longint unsigned read_command[longint unsigned]  [$];
-    longint unsigned write_since[longint unsigned]   [$];
-    pdc_tb_txn       write_owner[longint unsigned]   [$];
+    pdc_tb_txn       read_owner[longint unsigned]               [$];
+    bit              read_first[longint unsigned]               [$];
+    longint unsigned read_command[longint unsigned]             [$];
+    longint unsigned write_since[longint unsigned]              [$];
+    pdc_tb_txn       write_owner[longint unsigned]              [$];
     int unsigned     written_early[longint unsigned];
     longint unsigned write_worst;
     string           write_case;
     int unsigned     writes_timed;
 
-    function new(pdc_tb_env env);
+    // Split of the waits, by part
+    pdc_tb_txn       shown_read                      [MaxPorts];
+    pdc_tb_txn       shown_write                     [MaxPorts];
+    longint unsigned shown_since                     [MaxPorts] [2];
+    longint unsigned held_read[longint unsigned];
+    longint unsigned held_write[longint unsigned];
+    longint unsigned part_sum[string];
+    longint unsigned part_max[string];
+    longint unsigned part_count[string];
+    longint          reads_open;
+    longint          reads_open_sum;
+    longint          writes_queued_sum;
+    longint unsigned clocks_watched;
+
+    // Row hits of young writes served while an expired write of the bank waits
+    bit              order_check;
+    int unsigned     order_limit;
+    bit              bank_used[int unsigned];
+    int unsigned     writers[longint unsigned];
+    int unsigned     overtaken;
+    string           overtaken_case;
+
+    function new(pdc_tb_env env, bit order_check = 0);
       super.new(env, 0);
-      burst_map = new();
+      burst_map        = new();
+      this.order_check = order_check;
     endfunction
 
     // -------------------------------------------------------------------------
     // Pin records
     // -------------------------------------------------------------------------
 
+    function void add_part(string part, longint unsigned clocks);
+      if (!part_sum.exists(part)) begin
+        part_sum[part]   = 0;
+        part_max[part]   = 0;
+        part_count[part] = 0;
+      end
+      part_sum[part] += clocks;
+      part_count[part]++;
+      if (clocks > part_max[part]) part_max[part] = clocks;
+    endfunction
+
+    function string part_text(string part);
+      if (!part_count.exists(part)) return $sformatf("%s none", part);
+      return $sformatf(
+          "%s mean %0d max %0d", part, part_sum[part] / part_count[part], part_max[part]
+      );
+    endfunction
+
+    function longint unsigned handshake_key(pdc_tb_txn txn);
+      return (longint'(txn.port) << 40) | txn.addr_cycle;
+    endfunction
+
+    function longint unsigned held(pdc_tb_txn txn);
+      longint unsigned key = handshake_key(txn);
+      if (txn.write) return held_write.exists(key) ? held_write[key] : 0;
+      return held_read.exists(key) ? held_read[key] : 0;
+    endfunction
+
+    // The clock in which each port first presented its current AR and AW
+    function void follow_valid();
+      foreach (env.axi[p]) begin
+        pdc_tb_txn read = env.axi[p].ar_current;
+        pdc_tb_txn write = env.axi[p].aw_current;
+        if (read != null && read != shown_read[p]) begin
+          shown_read[p]     = read;
+          shown_since[p][0] = cycle;
+        end
+        if (write != null && write != shown_write[p]) begin
+          shown_write[p]    = write;
+          shown_since[p][1] = cycle;
+        end
+        if (write != null && write.addr_accepted && !held_write.exists(handshake_key(write))) begin
+          longint unsigned bursts[$];
+          held_write[handshake_key(write)] = write.addr_cycle - shown_since[p][1];
+          burst_map.transaction_keys(write, bursts);
+          foreach (bursts[i]) begin
+            if (!writers.exists(bursts[i])) writers[bursts[i]] = 0;
+            writers[bursts[i]]++;
+          end
+        end
+      end
+    endfunction
+
     // Later lines of a long read also wait for read-buffer room in the port,
     // so only the bursts of the first line are timed
     function void take_read(pdc_tb_txn txn);
       longint unsigned bursts[$];
+      longint unsigned clocks = (txn == shown_read[txn.port]) ?
+          txn.addr_cycle - shown_since[txn.port][0] : 0;
+
+      held_read[handshake_key(txn)] = clocks;
+      if (txn.port != RtPort) add_part("AR held", clocks);
       burst_map.transaction_keys(txn, bursts);
+      reads_open += bursts.size();
       foreach (bursts[i]) begin
         read_owner[bursts[i]].push_back(txn);
         read_first[bursts[i]].push_back(i < burst_map.bursts_per_line());
@@ -340,7 +426,11 @@ package pdc_tb_cfg_tests_pkg;
 
     // A WRITE may reach the DFI before its B is seen, which counts as no wait
     function void take_write(pdc_tb_txn txn);
-      longint unsigned bursts[$];
+      longint unsigned bursts                   [$];
+      longint unsigned key = handshake_key(txn);
+
+      if (held_write.exists(key)) add_part("AW held", held_write[key]);
+      add_part("AW to B", txn.response_cycle - txn.addr_cycle);
       burst_map.transaction_keys(txn, bursts);
       foreach (bursts[i]) begin
         if (written_early.exists(bursts[i]) && written_early[bursts[i]] > 0) begin
@@ -353,24 +443,67 @@ package pdc_tb_cfg_tests_pkg;
       end
     endfunction
 
+    // A write is surely expired once WR_AGE_LIMIT has passed since its B, and
+    // surely not while less than that has passed since its AW. OrderSlack
+    // allows for the pick pipeline and the current run of the open row. Only
+    // bursts written by one AW so far are compared, because the WRITEs of a
+    // burst with several writers pair with their B only by order.
+    function void check_order(dfi_record_t record, longint unsigned key, pdc_tb_txn owner,
+                              bit row_hit);
+      if (!row_hit || writers[key] != 1 || record.cycle - owner.addr_cycle >= order_limit) return;
+      foreach (write_since[other]) begin
+        if (other == key || write_since[other].size() == 0 || (other >> 23) != (key >> 23) ||
+            writers[other] != 1)
+          continue;
+        if (write_since[other][0] + order_limit + OrderSlack >= record.cycle) continue;
+        if (overtaken == 0)
+          overtaken_case = $sformatf(
+              "WRITE at %0d, a row hit of %s (AW at %0d), while a write answered at %0d waited in the bank",
+              record.cycle,
+              owner.describe(),
+              owner.addr_cycle,
+              write_since[other][0]
+          );
+        overtaken++;
+        return;
+      end
+    endfunction
+
     // One write per line is queued at a time, so WRITEs pair with B in order
     function void take_command(dfi_record_t record);
       longint unsigned key;
       longint unsigned since;
+      int unsigned     bank;
+      bit              row_hit;
 
       burst_map.follow_row(record);
+      bank = burst_map.bank_slot(record);
+      if (record.cmd == DfiAct) bank_used[bank] = 0;
       if (!(record.cmd inside {DfiRd, DfiWr})) return;
-      key = burst_map.command_key(record);
+      row_hit         = bank_used.exists(bank) && bank_used[bank];
+      bank_used[bank] = 1;
+      key             = burst_map.command_key(record);
       if (record.cmd == DfiRd) begin
+        reads_open--;
         read_command[key].push_back(record.cycle);
       end else if (write_since.exists(key) && write_since[key].size() > 0) begin
         pdc_tb_txn owner = write_owner[key].pop_front();
         since = write_since[key].pop_front();
+        check_order(record, key, owner, row_hit);
         if (record.cycle > since && record.cycle - since > write_worst) begin
+          longint unsigned owner_held = held(owner);
           write_worst = record.cycle - since;
-          write_case =
-              $sformatf("%s, B at %0d, WRITE at %0d", owner.describe(), since, record.cycle);
+          write_case = $sformatf(
+              "%s, AW at %0d after %0d clocks held, B at %0d, WRITE at %0d",
+              owner.describe(),
+              owner.addr_cycle,
+              owner_held,
+              since,
+              record.cycle
+          );
         end
+        if (record.cycle > since) add_part("B to WRITE", record.cycle - since);
+        else add_part("B to WRITE", 0);
         writes_timed++;
       end else begin
         written_early[key] = written_early.exists(key) ? written_early[key] + 1 : 1;
@@ -378,6 +511,7 @@ package pdc_tb_cfg_tests_pkg;
     endfunction
 
     function void collect();
+      follow_valid();
       foreach (env.axi[p]) begin
         while (env.axi[p].accepted_reads.size() > 0) begin
           take_read(env.axi[p].accepted_reads.pop_front());
@@ -389,6 +523,11 @@ package pdc_tb_cfg_tests_pkg;
       while (dfi_next < dfi_log.size()) begin
         take_command(dfi_log[dfi_next]);
         dfi_next++;
+      end
+      if (traffic_on) begin
+        reads_open_sum += reads_open;
+        writes_queued_sum += waiting(write_since);
+        clocks_watched++;
       end
     endfunction
 
@@ -435,12 +574,16 @@ package pdc_tb_cfg_tests_pkg;
           used[best] = 1;
           if (owners[best].port == RtPort || !read_first[key][best]) continue;
           timed++;
+          add_part("AR to READ", at - owners[best].addr_cycle);
+          add_part("READ to last beat", owners[best].response_cycle - at);
           if (at - owners[best].addr_cycle > worst) begin
+            longint unsigned owner_held = held(owners[best]);
             worst = at - owners[best].addr_cycle;
             worst_case = $sformatf(
-                "%s, AR at %0d, READ at %0d, last beat at %0d",
+                "%s, AR at %0d after %0d clocks held, READ at %0d, last beat at %0d",
                 owners[best].describe(),
                 owners[best].addr_cycle,
+                owner_held,
                 at,
                 owners[best].response_cycle
             );
@@ -468,6 +611,9 @@ package pdc_tb_cfg_tests_pkg;
       int unsigned     unmatched;
       int unsigned     unwritten;
       string           worst_case;
+      string           reads_split;
+      string           writes_split;
+      int unsigned     admission;
 
       // Every run starts its traffic from the test seed. As in target 2, the
       // first read beat comes 10 memory clocks after the read enable.
@@ -485,10 +631,28 @@ package pdc_tb_cfg_tests_pkg;
       write_owner.delete();
       written_early.delete();
       burst_map.open_row.delete();
-      dfi_next     = 0;
-      write_worst  = 0;
-      write_case   = "none";
-      writes_timed = 0;
+      held_read.delete();
+      held_write.delete();
+      part_sum.delete();
+      part_max.delete();
+      part_count.delete();
+      foreach (shown_read[p]) begin
+        shown_read[p]  = null;
+        shown_write[p] = null;
+      end
+      bank_used.delete();
+      writers.delete();
+      overtaken         = 0;
+      overtaken_case    = "none";
+      order_limit       = write_limit;
+      reads_open        = 0;
+      reads_open_sum    = 0;
+      writes_queued_sum = 0;
+      clocks_watched    = 0;
+      dfi_next          = 0;
+      write_worst       = 0;
+      write_case        = "none";
+      writes_timed      = 0;
       foreach (env.axi[p]) env.axi[p].keep_history = 1;
       watching = 1;
       fork
@@ -528,8 +692,31 @@ package pdc_tb_cfg_tests_pkg;
           "be_wait: %s limits (read %0d, write %0d): worst read wait %0d clocks, worst write wait %0d clocks, %0d reads and %0d writes timed, real-time max %0d (limit %0d), %0d refreshes",
           label, read_limit, write_limit, read_worst, write_worst, reads_timed, writes_timed,
           rt_max, Bound, refreshes);
+      reads_split = {
+        part_text("AR held"), ", ", part_text("AR to READ"), ", ", part_text("READ to last beat")
+      };
+      writes_split = {
+        part_text("AW held"), ", ", part_text("AW to B"), ", ", part_text("B to WRITE")
+      };
+      admission = build.queue_depth - reset_value("RT_RESERVE") - burst_map.bursts_per_line();
+      $display("be_wait: %s limits split of best-effort reads: %s", label, reads_split);
+      $display("be_wait: %s limits split of best-effort writes: %s", label, writes_split);
+      $display(
+          "be_wait: %s limits under traffic: %0.1f read bursts accepted and not yet read, admission of a best-effort line up to %0d; %0.1f written bursts answered and not yet written, queue depth %0d",
+          label, real'(reads_open_sum) / real'(clocks_watched), admission,
+          real'(writes_queued_sum) / real'(clocks_watched), build.queue_depth);
+      $display(
+          "be_wait: %s limits: %0d WRITEs of young row hits while an expired write of their bank waited",
+          label, overtaken);
       tb_info($sformatf("%s limits: longest read wait %s", label, worst_case));
       tb_info($sformatf("%s limits: longest write wait %s", label, write_case));
+      if (overtaken != 0) tb_info($sformatf("%s limits: first %s", label, overtaken_case));
+      if (order_check && overtaken != 0)
+        tb_error($sformatf(
+                 "%s limits: %0d young row hits went ahead of an expired write of their bank",
+                 label,
+                 overtaken
+                 ));
       if (rt_max > Bound)
         tb_error($sformatf(
                  "%s limits: real-time read latency %0d above the bound of %0d clocks",
@@ -1211,6 +1398,10 @@ package pdc_tb_cfg_tests_pkg;
       end
       "be_wait": begin
         test_be_wait t = new(env);
+        return t;
+      end
+      "be_wait_order": begin
+        test_be_wait t = new(env, 1);
         return t;
       end
       "write_hold_stream": begin

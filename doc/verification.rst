@@ -184,12 +184,12 @@ known failures. The number of runs per build is given below.
    * - ``default``
      - 16
      - 23
-     - 9
+     - 12
      - 3
    * - ``dq32_x8_r2``
      - 7
      - 11
-     - 4
+     - 5
      - 2
    * - ``dq16_r2_p1``
      - 6
@@ -199,7 +199,7 @@ known failures. The number of runs per build is given below.
    * - ``dq16_x8_d24``
      - 4
      - 4
-     - 3
+     - 4
      - 0
 
 The tests are listed below.
@@ -275,7 +275,16 @@ The tests are listed below.
        worst best-effort wait from AR to the READ of its first line and from
        B to the WRITE is measured at the pins, and the shortest limits must
        not give a longer worst wait than the largest. The real-time bound
-       must hold in every run
+       must hold in every run. Each wait is also split at the pins into the
+       clocks an AR or AW is held, AW to B, AR or B to the CAS and the read
+       return, and the mean counts of read bursts accepted and not yet read
+       and of written bursts answered and not yet written are printed
+   * - ``be_wait_order``
+     - ``be_wait``, failing when a row hit of a write that is surely within
+       its age limit (less than ``WR_AGE_LIMIT`` since its AW) is served
+       while a write of the same bank surely past its limit (more than
+       ``WR_AGE_LIMIT`` and 64 clocks since its B) waits. Only bursts
+       written by one AW so far are compared
    * - ``write_hold_stream``
      - write throughput of a streaming port alone and beside a port that
        rewrites one line with narrow or partial writes. The streaming port
@@ -289,6 +298,18 @@ The tests are listed below.
    * - ``rt_reserve_edge``
      - best-effort line reads with ``RT_RESERVE`` at the queue depth less
        one line, with the real-time class on and off
+   * - ``rt_bank_stream``
+     - the real-time port keeps ``RT_MAX_LINES`` line reads in flight to one
+       bank, on one row and then on three, then to a neighbouring bank,
+       with refresh off. Another port sends single reads and writes to other
+       rows of the first bank, one at a time, with both age limits at 32
+       clocks. Each must complete (last beat or last WRITE) within a bound
+       derived from the programmed timings and the age limit. The bound adds
+       admission, the age limit and the read return to one real-time
+       reservation and one turn of its own per burst of the line. Each of
+       these prepares the bank (tRAS + tRP + tFAW + tRCD) and issues a CAS,
+       and the turn also changes direction. The real-time bound of target 2
+       must hold
    * - ``quiesce_sr``, ``quiesce_mrs``
      - queues filled with row misses, then self-refresh or a mode-register
        write requested. Every queued READ and WRITE reaches the DFI and every

@@ -405,6 +405,7 @@ module pdc_sched
   ) u_banks (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .rt_max_lines_i (cfg_i.rt_max_lines),
       .issue_i        (issue_q),
       .rt_req_i       (rt_req),
       .rd_exp_req_i   (rd_exp_req),

@@ -10,10 +10,11 @@ module pdc_sched_banks
     parameter int unsigned RANKS        = 1,
     parameter int unsigned QUEUE_DEPTH  = 32
 ) (
-    input logic   clk_i,
-    input logic   rst_ni,
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic   [SlotWidth:0] rt_max_lines_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input issue_t issue_i,
+    input issue_t               issue_i,
 
     // Reservation requests. A write holder has no dependency.
     input hold_req_t rt_req_i,
@@ -169,39 +170,48 @@ module pdc_sched_banks
   // Handover. When a real-time holder issues its CAS, an expired entry
   // offered for the same bank takes the bank in that clock, whatever the
   // rank limit, so a stream of real-time reads cannot keep it out. The queues
-  // take turns when both offer the bank.
-  logic rt_release;
-  logic rd_follow_ok;
-  logic wr_follow_ok;
-  logic rd_follow;
-  logic wr_follow;
+  // take turns when both offer the bank. A bank is handed over only at the
+  // RT_MAX_LINES-th real-time reservation end since its last age grant, so
+  // the lines of one real-time read's window wait for one age holder in all.
+  logic [BankIds-1:0] handover_ok;
+  logic               rt_release;
+  logic               handover_now;
+  logic               rd_follow_ok;
+  logic               wr_follow_ok;
+  logic               rd_follow;
+  logic               wr_follow;
 
   assign rt_release = issue_i.cas_valid && !issue_i.cas_write_queue &&
       holder_q[issue_i.cas_bank].valid && holder_q[issue_i.cas_bank].rt &&
       (holder_q[issue_i.cas_bank].index == issue_i.cas_index);
+  assign handover_now = rt_release && handover_ok[issue_i.cas_bank];
   assign rd_follow_ok = rd_exp_req_i.valid && (rd_exp_req_i.bank == issue_i.cas_bank) &&
       (rd_exp_req_i.index != issue_i.cas_index);
   assign wr_follow_ok = wr_exp_req_i.valid && (wr_exp_req_i.bank == issue_i.cas_bank);
-  assign rd_follow = rt_release && rd_follow_ok && !(wr_follow_ok && turn_write_q);
-  assign wr_follow = rt_release && wr_follow_ok && !(rd_follow_ok && !turn_write_q);
+  assign rd_follow = handover_now && rd_follow_ok && !(wr_follow_ok && turn_write_q);
+  assign wr_follow = handover_now && wr_follow_ok && !(rd_follow_ok && !turn_write_q);
 
   always_comb begin
     turn_write_d = turn_write_q;
     if (rd_ready && wr_ready && same_rank && !age_busy[rank_of(rd_exp_req_i.bank)]) begin
       turn_write_d = !turn_write_q;
     end
-    if (rt_release && rd_follow_ok && wr_follow_ok) turn_write_d = !turn_write_q;
+    if (handover_now && rd_follow_ok && wr_follow_ok) turn_write_d = !turn_write_q;
   end
 
   for (genvar b = 0; b < BankIds; b++) begin : g_holder
     if (bank_used(b)) begin : g_used
       localparam logic [BankIdWidth-1:0] Bank = BankIdWidth'(unsigned'(b));
-      holder_t holder_d;
-      logic    rd_issued;
-      logic    rt_grant;
-      logic    rd_grant;
-      logic    wr_grant;
-      logic    handover;
+      holder_t                 holder_d;
+      logic                    rd_issued;
+      logic                    rt_grant;
+      logic                    rd_grant;
+      logic                    wr_grant;
+      logic                    handover;
+      logic                    age_grant;
+      logic                    rt_end;
+
+      logic    [SlotWidth-1:0] rt_ends_q;
 
       always_comb begin
         holder_d = holder_q[b];
@@ -237,6 +247,8 @@ module pdc_sched_banks
         rd_grant = (rd_grant && rd_rank_ok && !rt_want_q[b]) || (handover && rd_follow);
         wr_grant = (wr_grant && wr_rank_ok && !rt_want_q[b]) || (handover && wr_follow);
 
+        age_grant = !rt_grant && (rd_grant || wr_grant);
+
         if (rt_grant) begin
           holder_d           = '0;
           holder_d.valid     = 1'b1;
@@ -266,6 +278,20 @@ module pdc_sched_banks
         end
       end
 
+      // Real-time reservation ends since the last age grant, saturating
+      assign rt_end         = rt_release && (issue_i.cas_bank == Bank);
+      assign handover_ok[b] = ((SlotWidth + 1)'(rt_ends_q) + 1'b1) >= rt_max_lines_i;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rt_ends_q <= '0;
+        end else if (age_grant) begin
+          rt_ends_q <= '0;
+        end else if (rt_end && !handover_ok[b]) begin
+          rt_ends_q <= rt_ends_q + 1'b1;
+        end
+      end
+
       `PDC_ASSERT(HolderIsValidEntry,
                   holder_q[b].valid |->
                   (holder_q[b].write ? wr_valid_i[holder_q[b].index] :
@@ -275,7 +301,8 @@ module pdc_sched_banks
                   ((holder_q[b].write ? wr_bank_i[holder_q[b].index] :
                                         rd_bank_i[holder_q[b].index]) == Bank))
     end else begin : g_unused
-      assign holder_q[b] = '0;
+      assign holder_q[b]    = '0;
+      assign handover_ok[b] = 1'b0;
     end
   end
 

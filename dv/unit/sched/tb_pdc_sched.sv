@@ -33,6 +33,7 @@ module tb_pdc_sched;
   // Scheduler constants under test
   localparam int unsigned WriteBurstLimit = 16;
   localparam int unsigned TurnClocks = 64;
+  localparam int unsigned RtMaxLines = 4;
 
   // ===========================================================================
   // Legality model timings, controller clocks
@@ -926,6 +927,7 @@ module tb_pdc_sched;
     cfg_req.wq_low       = QueueCountWidth'(QUEUE_DEPTH / 4);
     cfg_req.rd_age_limit = 12'd256;
     cfg_req.wr_age_limit = 12'd512;
+    cfg_req.rt_max_lines = (SlotWidth + 1)'(RtMaxLines);
     cfg                  = cfg_req;
     rank_block_req       = '0;
     maint_valid_req      = 1'b0;

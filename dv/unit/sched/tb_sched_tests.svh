@@ -674,24 +674,32 @@ endtask
 // B5: expired entries behind a real-time stream
 // =============================================================================
 
-// Real-time reads of one row, three of them always queued, so that a
-// real-time read needs the bank in every clock
+// Real-time reads of one row. The dense stream keeps three queued, so that a
+// real-time read needs the bank in every clock. The sparse stream queues one
+// at a time and leaves the bank without a queued real-time read for a few
+// clocks after each CAS.
 localparam int unsigned RtStreamLines = 3;
+localparam int unsigned RtSparseGap = 8;
 
-task automatic rt_stream(dram_addr_t addr);
+task automatic rt_stream(dram_addr_t addr, int lines, int gap);
   int col;
-  col = 0;
+  int hold;
+  col  = 0;
+  hold = 0;
   while (stream_on) begin
     int queued;
     queued = 0;
     foreach (ents[id]) if (ents[id].rt && !ents[id].issued) queued++;
     foreach (pending[i]) if (pending[i].rt) queued++;
-    if (queued < RtStreamLines && free_ids.size() > 16) begin
+    if (queued < lines && hold > 0) begin
+      hold--;
+    end else if (queued < lines && free_ids.size() > 16) begin
       dram_addr_t a;
       a     = addr;
       a.col = BurstColWidth'(col);
       col   = (col + 1) % 64;
       void'(push_request(1'b0, 1'b1, 1'b0, a));
+      hold = gap;
     end
     retire_issued();
     clocks(1);
@@ -700,36 +708,46 @@ endtask
 
 // Four reads and two writes to another row of the bank expire behind the
 // stream, while a write that cannot issue holds the age reservation of the
-// rank. Each must issue within its age limit and one real-time reservation
-// and one age holder service per entry of the bank. A real-time read waits
-// for the three queued lines, each after one age holder at most.
-task automatic test_rt_stream_expiry();
+// rank, so every one of them needs a handover. Each must issue within its age
+// limit and, per entry of the bank, RT_MAX_LINES real-time reservations and
+// one age holder service. Two handovers of the bank must be at least
+// RT_MAX_LINES real-time CAS apart, so a real-time read waits for its queued
+// lines and one age holder in all.
+task automatic rt_stream_expiry(int lines, int gap, string name);
   localparam int unsigned BestEffort = 6;
-  localparam int unsigned StreamClocks = 2000;
   localparam int unsigned ReadLimit = 32;
   localparam int unsigned WriteLimit = 64;
 
   // Two direction turns, two turnarounds, two CAS and the grant that follows
   localparam longint HolderBound = 2 * (TurnClocks + 2) + TWtr + TRtw + 2 * TCcdL + 1;
-  localparam longint LineBound = RtPrepBound + HolderBound;
+  longint     line_bound;
+  longint     bound;
+  longint     stream_clocks;
   dram_addr_t rt_addr;
   dram_addr_t be_addr;
   dram_addr_t rank_addr;
-  int         be_ids    [$];
-  longint     be_wait   [int];
-  bit         seen      [longint];
+  int         be_ids        [$];
+  longint     be_wait       [int];
+  bit         seen          [longint];
   longint     rt_worst;
   longint     be_worst;
-  longint     bound;
-  begin_test("B5 expired entries behind a real-time stream");
+  longint     t_start;
+  int         handovers;
+  int         rt_between;
+  int         rt_fewest;
+  bit         be_row;
+  begin_test(name);
   reset_all();
   cfg_req.rd_age_limit = 12'(ReadLimit);
   cfg_req.wr_age_limit = 12'(WriteLimit);
+  line_bound           = RtPrepBound + gap;
+  bound                = WriteLimit + BestEffort * (RtMaxLines * line_bound + HolderBound);
+  stream_clocks        = bound + 200;
   rt_addr              = make_addr(0, 0, 1, 1, 0);
   open_row(rt_addr);
   stream_on = 1'b1;
   fork
-    rt_stream(rt_addr);
+    rt_stream(rt_addr, lines, gap);
   join_none
   clocks(40);
   rank_addr                        = make_addr(0, 1, 2, 3, 0);
@@ -737,6 +755,7 @@ task automatic test_rt_stream_expiry();
   void'(push_request(1'b1, 1'b0, 1'b0, rank_addr));
   clocks(40);
 
+  t_start = cyc;
   be_addr = make_addr(0, 0, 1, 5, 0);
   for (int i = 0; i < BestEffort; i++) begin
     be_addr.col = BurstColWidth'((16 + i) << BurstBits);
@@ -745,7 +764,7 @@ task automatic test_rt_stream_expiry();
 
   // Waits are taken from the entry list before issued entries retire
   rt_worst = 0;
-  for (int t = 0; t < StreamClocks; t++) begin
+  for (longint t = 0; t < stream_clocks; t++) begin
     foreach (ents[id]) begin
       longint key;
       key = longint'(id) * 1000000 + ents[id].t_enq;
@@ -764,8 +783,30 @@ task automatic test_rt_stream_expiry();
   stream_on                        = 1'b0;
   force_off_wr[bank_of(rank_addr)] = 1'b0;
 
-  bound                            = WriteLimit + BestEffort * LineBound;
-  be_worst                         = 0;
+  // Handovers from the CAS order of the bank. Only an age holder opens the
+  // best-effort row, so every change from the real-time row to it is one.
+  handovers                        = 0;
+  rt_between                       = 0;
+  rt_fewest                        = -1;
+  be_row                           = 1'b0;
+  foreach (cas_log[i]) begin
+    if (cas_log[i].bank == bank_of(rt_addr) && cas_log[i].t >= t_start) begin
+      if (cas_log[i].row == rt_addr.row) begin
+        rt_between++;
+        be_row = 1'b0;
+      end else if (!be_row) begin
+        if (handovers > 0 && (rt_fewest < 0 || rt_between < rt_fewest)) rt_fewest = rt_between;
+        if (handovers > 0 && rt_between < RtMaxLines) begin
+          fail($sformatf("handover after %0d real-time CAS", rt_between));
+        end
+        handovers++;
+        rt_between = 0;
+        be_row     = 1'b1;
+      end
+    end
+  end
+
+  be_worst = 0;
   foreach (be_ids[k]) begin
     if (!be_wait.exists(be_ids[k])) begin
       fail($sformatf("best-effort entry %0d not issued while the stream ran", be_ids[k]));
@@ -773,15 +814,22 @@ task automatic test_rt_stream_expiry();
       be_worst = be_wait[be_ids[k]];
     end
   end
-  $display("  worst wait behind the stream: best-effort %0d, real-time %0d clocks", be_worst,
-           rt_worst);
+  $display("  %0d handovers, at least %0d real-time CAS apart", handovers, rt_fewest);
+  $display("  worst wait behind the stream: best-effort %0d (bound %0d), real-time %0d clocks",
+           be_worst, bound, rt_worst);
+  if (handovers == 0) fail("no handover");
   if (be_worst > bound) fail($sformatf("best-effort wait above %0d clocks", bound));
-  if (rt_worst > RtStreamLines * LineBound) begin
-    fail($sformatf("real-time wait above %0d clocks", RtStreamLines * LineBound));
+  if (rt_worst > lines * line_bound + HolderBound) begin
+    fail($sformatf("real-time wait above %0d clocks", lines * line_bound + HolderBound));
   end
   clocks(8);
-  drain(1000, "B5");
-  end_test("B5 expired entries behind a real-time stream");
+  drain(1000, name);
+  end_test(name);
+endtask
+
+task automatic test_rt_stream_expiry();
+  rt_stream_expiry(RtStreamLines, 0, "B5 expired entries behind a real-time stream");
+  rt_stream_expiry(1, RtSparseGap, "B5 expired entries behind a sparse real-time stream");
 endtask
 
 // =============================================================================

@@ -527,14 +527,41 @@ CAS has issued.
 An expired entry stays offered while a real-time read holds its bank. In the
 clock in which the command register holds the CAS of a real-time holder, an
 expired entry offered for the same bank takes the reservation over, even when
-its rank already holds an age reservation. When both queues offer that bank,
-they take turns. Real-time reads that keep one bank reserved therefore cannot
-hold an expired entry back. Once its queue offers it, the entry takes the
-bank at the end of the real-time reservation in progress, or of the next one
-when the other queue has the turn. A real-time read whose bank has an age
-holder is not offered, so the real-time reads of other banks still take
-their banks, and no other expired entry can take the bank after that holder.
-A real-time read therefore waits for at most one age holder.
+its rank already holds an age reservation, as long as this CAS ends at least
+the ``RT_MAX_LINES``-th real-time reservation of the bank since its last age
+grant. Every bank counts these ends in its own saturating counter, which every
+age grant of the bank clears, whether a handover or a free take.
+``RT_MAX_LINES`` is the programmed ``cfg.rt_max_lines``. When both queues
+offer the bank, they take turns. A real-time read whose bank has an age holder
+is not offered, so the real-time reads of other banks still take their banks,
+and no other expired entry can take the bank after that holder.
+
+A real-time read waits for the lines of its own bank that are ahead of it, and
+at most ``RT_MAX_LINES`` - 1 of them are queued with it. From the queue write
+of the oldest of them until the CAS of the read, a real-time read of the bank
+is always queued, so no expired entry takes the bank freely in that time. The
+window holds fewer than ``RT_MAX_LINES`` real-time reservation ends of the
+bank before the read's own. An age holder that has the bank when the first of
+these lines is written cleared the count when it took the bank, so no handover
+follows it in the window, and without such a holder at most one handover
+happens in it. The lines of one real-time read's window therefore meet at most
+one age holder in all. The count is kept per bank because lines of other banks
+can complete many times while the lines of one bank wait, and with one counter
+for all banks they would let every line of that bank meet an age holder.
+
+An offered expired entry whose bank keeps real-time reads queued takes the
+bank at the end of at most ``RT_MAX_LINES`` real-time reservations of that
+bank, counted from the last age grant of the bank, or 2 x ``RT_MAX_LINES``
+when the other queue offers the same bank and has the turn. The count only
+grows while the entry waits, and an entry that finds no real-time read queued
+takes the free bank under the rank limit, so the rule that keeps free takes
+away from banks with queued real-time reads cannot starve it. A queue offers
+one expired entry at a time, oldest first, and moves on once it is granted.
+An expired entry with k older expired entries in its queue therefore takes
+its bank after at most 2 x ``RT_MAX_LINES`` x (k + 1) real-time reservations
+of the banks concerned, where k is below ``QUEUE_DEPTH``. Free takes add the
+wait for the rank limit, and earlier holders of the same bank add their
+service.
 
 The write that the holder depends on is exempt from both kinds of
 reservation. Its ACT, PRE and CAS are never stopped by the reservation, and it
@@ -565,13 +592,13 @@ clocks. A bank takes a CAS at most every tCCD_L, which is at least 5 tCK (3
 clocks), so the largest run served before the gate closes is ``MinRun`` + 1
 (5) CAS.
 
-Waiting for one age holder adds its service to every real-time line of the
-real-time bound. The holder may need the other direction after a full turn of
-the current one, and a partial write, or a read whose write needs a merge,
-adds a merge READ and a second turn. The holder prepares its bank during the
-first turn, because its PRE and ACT are allowed in either direction mode. The
-table below gives the added time per real-time line in memory clocks, at the
-reset timings with read DBI off, ``TurnClocks`` = 64 and ``RunClocks`` = 32.
+Waiting for one age holder adds its service once to the real-time bound. The
+holder may need the other direction after a full turn of the current one, and
+a partial write, or a read whose write needs a merge, adds a merge READ and a
+second turn. The holder prepares its bank during the first turn, because its
+PRE and ACT are allowed in either direction mode. The table below gives the
+added time in memory clocks, at the reset timings with read DBI off,
+``TurnClocks`` = 64 and ``RunClocks`` = 32.
 
 .. list-table::
    :header-rows: 1
@@ -608,6 +635,13 @@ the write service term of the bound, the table counts no wait for a merge
 slot, which the holder takes under the same rule as the write that a
 real-time read depends on.
 
+The write that a real-time read depends on can itself wait for one read turn.
+While an expired read claims turns, write mode is entered only once the read
+turn is done (section 5.3), and the hold of that write does not end the turn.
+The write service of the bound for a same-line hazard therefore includes
+2 x (``TurnClocks`` + 2) tCK, 132 at reset, for every real-time line that
+has such a write.
+
 The rank limit and the row-hit run keep short age limits from serializing the
 row changes of a rank. Without them, every bank could hold an age reservation
 at once, and each holder cut the row-hit run of its bank to one CAS, so the
@@ -634,36 +668,36 @@ the default build for seeds 1 to 3, in clocks. No wait reaches a limit of
      - Seed 2
      - Seed 3
    * - 256 and 512 (reset)
-     - 616
-     - 677
+     - 634
      - 664
+     - 695
    * - 0 and 0
-     - 780
-     - 705
-     - 692
+     - 581
+     - 693
+     - 673
    * - 1 and 1
-     - 708
-     - 646
-     - 668
+     - 716
+     - 784
+     - 644
    * - 4095 and 0
-     - 821
-     - 694
-     - 785
+     - 693
+     - 765
+     - 837
    * - 0 and 4095
-     - 659
-     - 685
-     - 888
+     - 635
+     - 693
+     - 640
    * - 4095 and 4095
-     - 733
-     - 781
-     - 742
+     - 727
+     - 804
+     - 616
 
 Each row draws its own stimulus, which follows the queue room, so the schedule
 alone moves a worst wait by more than a hundred clocks. This load has no
 real-time reads, so the real-time rules above act nowhere in it, but the tests
 that run before it now leave the random generator in another state. Before the
 handover, seed 2 gave 876 clocks for the limits 4095 and 0 against 641 with no
-limit, and it now gives 694 against 781. A margin between two rows is
+limit, and it now gives 765 against 804. A margin between two rows is
 therefore not a property of the design. The testbench fails when any entry of
 any row waits longer than 2,000 clocks, the progress bound of its random
 tests, and an age limit that let one direction keep its mode for as long as

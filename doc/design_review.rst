@@ -322,8 +322,9 @@ The findings are numbered B1 to B8.
 
 Finding B5 was left open by the review of section 1.4 and has since been
 fixed by a handover of the bank from a real-time holder to an expired entry
-(architecture section 5.2). The failing case and the cases that the fix had
-to settle are listed below. They are numbered C1 to C5.
+(architecture section 5.2). The handovers were later spaced to limit their
+cost to the real-time bound. The failing case and the cases that the fix had
+to settle are listed below. They are numbered C1 to C8.
 
 .. list-table::
    :header-rows: 1
@@ -380,6 +381,40 @@ to settle are listed below. They are numbered C1 to C5.
        need a merge and two direction turns. The real-time bound of the
        README counts no such wait.
      - high
-     - The bound adds the service of one age holder to every real-time line
+     - The bound adds the service of one age holder, once since C6 was fixed
        (architecture section 5.2).
      - ``target2``, ``target2_rmw``
+   * - C6
+     - With C5 fixed, a handover can follow every real-time reservation, so
+       every line of a real-time read's window can wait for an age holder.
+       The bound grows by 346 tCK per line, to about 1273 controller clocks
+       at ``RT_MAX_LINES`` = 4, and ``target2`` measured 445 clocks on seed
+       1 against 299 before the handover.
+     - medium
+     - A bank is handed over only at the ``RT_MAX_LINES``-th real-time
+       reservation end since its last age grant, so the window meets one
+       age holder in all. ``target2`` then measured 337 clocks on seed 1.
+     - ``unit-sched`` cases "B5 expired entries behind a real-time stream"
+       and "B5 expired entries behind a sparse real-time stream", which check
+       the spacing and the best-effort wait. ``target2``, ``target2_rmw``
+   * - C7
+     - The fix of C6 with one count for all banks. Three lines of one bank
+       wait behind age holders while the fourth line slot carries reads of
+       other banks, which complete and refill the count during every
+       holder's service, so each line of the bank can still meet a handover.
+       An expired entry that took the bank freely before the first line
+       arrived adds a second holder.
+     - high
+     - The count is kept per bank and is cleared by a free take as well as
+       by a handover.
+     - not exercised by a directed case
+   * - C8
+     - The write that a real-time read depends on needs write mode. While an
+       expired read claims turns, write mode starts only once the read turn
+       is done, so the write waits up to 2 x (``TurnClocks`` + 2) tCK, which
+       the hazard write service of the README bound does not count.
+     - medium
+     - None in the RTL. The hazard write service term of the bound adds one
+       read turn.
+     - not exercised by a directed case. ``target2_rmw`` measures the
+       real-time latency

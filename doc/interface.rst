@@ -535,9 +535,9 @@ differ at DQ 16 and 32.
    * - Requests from different ports to one bank
      - served in an order chosen by the scheduler. A request past its age
        limit goes ahead of row hits. Real-time reads of its bank may still go
-       first, but the bank passes to expired requests between them, so
-       real-time reads that keep the bank busy cannot hold an expired
-       request back
+       first, but once a request is the oldest expired request of its
+       direction (read or write), at most 2 x ``RT_MAX_LINES`` real-time
+       reads of its bank go before it
 
 7.2 Mode changes, refresh and self-refresh with traffic
 -------------------------------------------------------

@@ -466,6 +466,10 @@ module pdc_sched
 
   logic [QueueCountWidth-1:0] rq_count_q;
   logic [QueueCountWidth-1:0] wq_count_q;
+  logic                       rt_cas;
+
+  assign rt_cas = issue_q.cas_valid && !issue_q.cas_write_queue &&
+      rd_rt[issue_q.cas_index[EntryBits-1:0]];
 
   pdc_sched_dir #(
       .WRITE_BURST_LIMIT(WRITE_BURST_LIMIT),
@@ -478,6 +482,7 @@ module pdc_sched
       .rq_count_i   (rq_count_q),
       .wq_count_i   (wq_count_q),
       .rt_eligible_i(rt_eligible),
+      .rt_cas_i     (rt_cas),
       .rd_expired_i (rd_expired),
       .rd_free_i    (rd_free),
       .wr_hold_i    (wr_hold),

@@ -20,6 +20,7 @@ module pdc_sched_dir
     input logic [QueueCountWidth-1:0] rq_count_i,
     input logic [QueueCountWidth-1:0] wq_count_i,
     input logic                       rt_eligible_i,
+    input logic                       rt_cas_i,
     input logic                       rd_expired_i,
     input logic                       rd_free_i,
     input logic                       wr_hold_i,
@@ -43,16 +44,19 @@ module pdc_sched_dir
   logic rt_eligible_q;
   logic read_claim_q;
   logic wr_hold_q;
+  logic wr_expired_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rt_eligible_q <= 1'b0;
       read_claim_q  <= 1'b0;
       wr_hold_q     <= 1'b0;
+      wr_expired_q  <= 1'b0;
     end else begin
       rt_eligible_q <= rt_eligible_i;
       read_claim_q  <= rd_expired_i || (wr_expired_i && rd_free_i);
       wr_hold_q     <= wr_hold_i || (rd_expired_i && wr_free_i);
+      wr_expired_q  <= wr_expired_i;
     end
   end
 
@@ -86,6 +90,36 @@ module pdc_sched_dir
   end
 
   // ===========================================================================
+  // Write turns against a real-time stream
+  // ===========================================================================
+
+  // An eligible real-time read ends write mode, so a port that keeps its
+  // lines in flight without a gap would hold every write back. Once
+  // cfg.rt_max_lines real-time CAS have issued since the last such turn,
+  // expired writes or a queue at the high watermark take one write turn that
+  // the real-time read does not end.
+  logic [SlotWidth:0] rt_lines_q;
+  logic               rt_turn_q;
+  logic               rt_turn_due;
+
+  assign rt_turn_due = (rt_lines_q >= cfg_i.rt_max_lines) &&
+      (wr_expired_q || (wq_count_i >= cfg_i.wq_high));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rt_lines_q <= '0;
+      rt_turn_q  <= 1'b0;
+    end else begin
+      if (!write_mode_q && write_mode_d && rt_turn_due) begin
+        rt_lines_q <= '0;
+      end else if (rt_cas_i && (rt_lines_q < cfg_i.rt_max_lines)) begin
+        rt_lines_q <= rt_lines_q + 1'b1;
+      end
+      rt_turn_q <= write_mode_d && (rt_turn_q || (!write_mode_q && rt_turn_due));
+    end
+  end
+
+  // ===========================================================================
   // Mode
   // ===========================================================================
 
@@ -99,10 +133,11 @@ module pdc_sched_dir
 
   // An expired read keeps read mode for its own turn, so a write that holds
   // write mode cannot starve it, and the two directions take turns.
-  assign leave_write = rt_eligible_q || !write_waiting || (read_claim_q && turn_done) ||
-      (!wr_hold_q && read_waiting && (wq_count_i <= cfg_i.wq_low));
+  assign leave_write = (rt_eligible_q && (!rt_turn_q || turn_done)) || !write_waiting ||
+      (read_claim_q && turn_done) || (!wr_hold_q && read_waiting && (wq_count_i <= cfg_i.wq_low));
 
-  assign enter_write = !rt_eligible_q && write_waiting && !(read_claim_q && !turn_done) &&
+  assign enter_write = (!rt_eligible_q || rt_turn_due) && write_waiting &&
+      !(read_claim_q && !turn_done) &&
       (wr_hold_q || (wq_count_i >= cfg_i.wq_high) || !read_waiting);
 
   assign write_mode_d = write_mode_q ? !leave_write : enter_write;
@@ -119,19 +154,29 @@ module pdc_sched_dir
 
   `PDC_ASSERT(TurnBounded, turn_cas_q <= CountWidth'(WRITE_BURST_LIMIT))
 
-  // Reasons for entering write mode
+  // Spacing of turns against real-time reads
 `ifdef PDC_ASSERT_ON
-  logic wr_expired_q;
+  logic [SlotWidth:0] rt_since_turn_q;
+  logic               rt_turn_start;
+
+  assign rt_turn_start = !write_mode_q && write_mode_d && rt_eligible_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_expired_q <= 1'b0;
-    end else begin
-      wr_expired_q <= wr_expired_i;
+      rt_since_turn_q <= '0;
+    end else if (rt_turn_start) begin
+      rt_since_turn_q <= '0;
+    end else if (rt_cas_i && (rt_since_turn_q != '1)) begin
+      rt_since_turn_q <= rt_since_turn_q + 1'b1;
     end
   end
 `endif
 
+  `PDC_ASSERT(RtTurnSpacing, rt_turn_start |-> (rt_since_turn_q >= cfg_i.rt_max_lines))
+  `PDC_ASSERT(RtTurnDue, rt_turn_start |-> (wr_expired_q || (wq_count_i >= cfg_i.wq_high)))
+  `PDC_COVER(WriteTurnAgainstRt, rt_turn_start)
+
+  // Reasons for entering write mode
   `PDC_COVER(
       WriteModeByWatermark,
       !write_mode_q && write_mode_d && !wr_hold_q && read_waiting && (wq_count_i >= cfg_i.wq_high))

@@ -926,6 +926,7 @@ module tb_pdc_sched;
     cfg_req.wq_low       = QueueCountWidth'(QUEUE_DEPTH / 4);
     cfg_req.rd_age_limit = 12'd256;
     cfg_req.wr_age_limit = 12'd512;
+    cfg_req.rt_max_lines = 6'd4;
     cfg                  = cfg_req;
     rank_block_req       = '0;
     maint_valid_req      = 1'b0;

@@ -904,6 +904,119 @@ task automatic test_age_limits();
 endtask
 
 // =============================================================================
+// Writes behind a real-time stream
+// =============================================================================
+
+// A real-time stream to one bank keeps a real-time read eligible in every
+// clock while writes to another bank expire. After every cfg.rt_max_lines
+// real-time CAS the writes get one turn, so each write issues within its age
+// limit, the real-time lines that fill the counter and the turns it needs.
+// Real-time reads alternating between two banks, RtQueued of them always
+// queued, so that one bank takes its CAS while the other is prepared
+localparam int unsigned RtQueued = 4;
+
+task automatic rt_stream_two_banks(dram_addr_t first, dram_addr_t second);
+  int col;
+  col = 0;
+  while (stream_on) begin
+    int queued;
+    queued = 0;
+    foreach (ents[id]) if (ents[id].rt && !ents[id].issued) queued++;
+    foreach (pending[i]) if (pending[i].rt) queued++;
+    if (queued < RtQueued && free_ids.size() > 16) begin
+      dram_addr_t a;
+      a     = (col % 2 == 0) ? first : second;
+      a.col = BurstColWidth'(col / 2);
+      col   = (col + 1) % 128;
+      void'(push_request(1'b0, 1'b1, 1'b0, a));
+    end
+    retire_issued();
+    clocks(1);
+  end
+endtask
+
+task automatic test_writes_behind_rt_stream();
+  localparam int unsigned Writes = 24;
+  localparam int unsigned RtMaxLines = 4;
+  localparam int unsigned WriteLimit = 64;
+  localparam int unsigned StreamClocks = 3000;
+
+  // One turn against the stream and the turnarounds around it
+  localparam longint TurnBound = TurnClocks + 2 + TRtw + TWtr;
+  localparam longint Turns = (Writes + WriteBurstLimit - 1) / WriteBurstLimit + 1;
+  localparam longint WriteBound = WriteLimit + Turns * (RtMaxLines * RtPrepBound + TurnBound);
+  localparam longint RtBound = RtQueued * RtPrepBound + TurnBound;
+  dram_addr_t rt_addr;
+  dram_addr_t rt_other;
+  int         wr_ids    [$];
+  longint     wr_wait   [int];
+  bit         seen      [longint];
+  longint     rt_worst;
+  longint     wr_worst;
+  int         rt_turns;
+  int         rt_clocks;
+  begin_test("Writes behind a real-time stream");
+  reset_all();
+  cfg_req.rt_max_lines = 6'(RtMaxLines);
+  cfg_req.wr_age_limit = 12'(WriteLimit);
+  rt_addr              = make_addr(0, 0, 1, 1, 0);
+  rt_other             = make_addr(0, 1, 1, 1, 0);
+  open_row(rt_addr);
+  open_row(rt_other);
+  stream_on = 1'b1;
+  fork
+    rt_stream_two_banks(rt_addr, rt_other);
+  join_none
+  clocks(40);
+
+  for (int i = 0; i < Writes; i++) begin
+    wr_ids.push_back(push_request(1'b1, 1'b0, 1'b0, make_addr(0, 1, 2 + i % 2, 4, i << BurstBits)));
+  end
+
+  // Waits are taken from the entry list before issued entries retire
+  rt_worst  = 0;
+  rt_turns  = 0;
+  rt_clocks = 0;
+  for (int t = 0; t < StreamClocks; t++) begin
+    if (dut.u_dir.rt_eligible_q) rt_clocks++;
+    if (dut.u_dir.write_mode_d && !dut.u_dir.write_mode_q && dut.u_dir.rt_eligible_q) rt_turns++;
+    foreach (ents[id]) begin
+      longint key;
+      key = longint'(id) * 1000000 + ents[id].t_enq;
+      if (ents[id].issued && !seen.exists(key)) begin
+        seen[key] = 1'b1;
+        if (ents[id].rt && ents[id].t_issue - ents[id].t_enq > rt_worst) begin
+          rt_worst = ents[id].t_issue - ents[id].t_enq;
+        end
+        foreach (wr_ids[k]) begin
+          if (wr_ids[k] == id && ents[id].write) wr_wait[id] = ents[id].t_issue - ents[id].t_enq;
+        end
+      end
+    end
+    clocks(1);
+  end
+  stream_on = 1'b0;
+
+  wr_worst  = 0;
+  foreach (wr_ids[k]) begin
+    if (!wr_wait.exists(wr_ids[k])) begin
+      fail($sformatf("write %0d not issued while the stream ran", wr_ids[k]));
+    end else if (wr_wait[wr_ids[k]] > wr_worst) begin
+      wr_worst = wr_wait[wr_ids[k]];
+    end
+  end
+  $display("  real-time read eligible in %0d of %0d clocks, %0d write turns against it", rt_clocks,
+           StreamClocks, rt_turns);
+  $display("  worst wait: write %0d of %0d, real-time %0d of %0d clocks", wr_worst, WriteBound,
+           rt_worst, RtBound);
+  if (wr_worst > WriteBound) fail($sformatf("write wait above %0d clocks", WriteBound));
+  if (rt_worst > RtBound) fail($sformatf("real-time wait above %0d clocks", RtBound));
+  clocks(8);
+  drain(1000, "writes behind a stream");
+  end_test("Writes behind a real-time stream");
+endtask
+
+// =============================================================================
 // Run
 // =============================================================================
 
@@ -929,6 +1042,7 @@ initial begin
   test_random(1'b0, 4000, "Random traffic, DM on");
   test_random(1'b1, 4000, "Random traffic, DM off");
   test_age_limits();
+  test_writes_behind_rt_stream();
   $display("sched: %0d passed, %0d failed", passed, failed);
   if (failed != 0) $fatal(1, "sched: failures");
   $finish;

@@ -682,7 +682,8 @@ reaches ``cfg.wq_high``, unless a real-time read is eligible or an expired
 read holds its turn. It ends when the write queue is at or below the low
 watermark and a read is waiting. An urgent or age-expired write holds write
 mode until its WRITE has issued. A real-time read eligible for its CAS ends
-write mode at once. An age-expired read ends write mode after at most
+write mode at once, except in a write turn taken against a real-time stream,
+described below. An age-expired read ends write mode after at most
 ``WriteBurstLimit`` WRITEs, and expired reads and expired writes then take
 turns, so neither direction starves. While an entry of one direction is past
 its age limit, every entry of the other direction that may use its bank (a
@@ -697,6 +698,66 @@ under the reservations holds, starts or ends a direction. An expired read ends w
 mode at once when every queued write is blocked by a reservation, and an
 expired read that waits on a write claims no turn. Row commands may prepare banks for the
 other mode when no entry of the current mode needs that bank.
+
+A real-time port that keeps its lines in flight without a gap keeps a
+real-time read eligible in nearly every clock, and would hold every write
+back for as long as it streams. Direction control therefore counts the
+real-time CAS since the last write turn taken against a real-time read, up to
+``cfg.rt_max_lines`` lines (one CAS per burst of a line). Once the count is
+full and an age-expired write waits, or the write queue is at or above
+``cfg.wq_high``, write mode starts although a real-time read is eligible, and
+the count is cleared. The real-time read does not end this turn. It ends like
+any other turn, after ``WriteBurstLimit`` WRITEs, after ``TurnClocks`` clocks,
+at the low watermark or when no write is left. Two such turns are at least
+``cfg.rt_max_lines`` real-time lines apart. When the stream pauses, no
+real-time read is eligible and write mode starts under the ordinary rules.
+
+A real-time read waits behind at most ``RT_MAX_LINES`` - 1 earlier lines of
+its port, so at most one such turn falls between its AR and its CAS. The
+table below gives the term that this turn adds to the real-time bound, in
+memory clocks at the reset timings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Expression
+     - tCK
+   * - Write turn
+     - 2 x (TurnClocks + 2)
+     - 132
+   * - Write-to-read turnaround
+     - CWL + 4 + tWTR_L
+     - 23
+   * - Total
+     -
+     - 155
+
+The read-to-write turnaround at the start of the turn is counted in its
+``TurnClocks``. The real-time holder prepares its bank during the turn,
+because its PRE and ACT are allowed in either direction mode, and writes of
+other entries do not touch a bank under a real-time reservation. The turn is
+bounded by ``TurnClocks`` alone, because ``WriteBurstLimit`` WRITEs with row
+changes can take longer.
+
+A write behind a real-time stream waits until it passes its age limit
+(``cfg.wr_age_limit``) or the write queue reaches ``cfg.wq_high``. From then
+on it gets a write turn after at most ``RT_MAX_LINES`` real-time lines, each
+within the per-line term of the real-time bound (tRC plus one hazard write
+service, 123 tCK). The wait for one turn is therefore RT_MAX_LINES x (tRC +
+hazard write service) + 155 tCK, which is 647 tCK (324 clocks) at the reset
+timings, plus a maintenance window and an age holder's service when they fall
+in it. A turn serves up to ``WriteBurstLimit`` WRITEs, the expired ones
+first, and fewer when ``TurnClocks`` ends it, so a write waits for its age
+limit and then for one such interval per turn that it needs.
+
+The scheduler's unit testbench streams real-time reads to two banks with four
+always queued, while 24 writes to two other banks pass an age limit of 64
+clocks. Every write must issue within its age limit and, for each of three
+turns, four real-time lines of 80 clocks and one turn with its turnarounds
+(1,264 clocks). The printed worst wait is 148 clocks on seed 1 of the default
+build, where the same case on the earlier direction control leaves 18 of the
+24 writes unissued.
 
 With DM off, a partial write first issues a merge READ into a free merge
 slot, in either mode, then its WRITE once the old data is in the slot. A write

@@ -383,3 +383,15 @@ to settle are listed below. They are numbered C1 to C5.
      - The bound adds the service of one age holder to every real-time line
        (architecture section 5.2).
      - ``target2``, ``target2_rmw``
+   * - C9
+     - A real-time port keeps its lines in flight to a bank other than that
+       of the queued writes. A real-time read is eligible in nearly every
+       clock, so write mode is never entered, the write queue fills and the
+       writers' AW channels stall for as long as the stream lasts.
+     - high
+     - After ``cfg.rt_max_lines`` real-time lines since the last such turn,
+       an expired write or a write queue at the high watermark takes one
+       write turn that the real-time read does not end. The real-time bound
+       adds one turn, 155 tCK (architecture section 5.3).
+     - ``unit-sched`` case "Writes behind a real-time stream", which fails
+       on the earlier RTL. Third phase of ``rt_bank_stream``

@@ -316,7 +316,10 @@ back into its first line holds that line while it visits the next one, so
 queue only if at least ``RT_RESERVE`` entries stay free after it. With the
 real-time class disabled, or with ``RT_PORT`` naming a port that the build
 does not have, no port is real-time and the reserve applies to every read
-line.
+line. Writes are not held back by a real-time stream. Once a write has passed
+``WR_AGE_LIMIT``, or the write queue is at or above ``WQ_HIGH``, writes get
+one write turn after every ``RT_MAX_LINES`` real-time lines, and a real-time
+read is delayed by at most one such turn.
 
 5.3 Writes
 ----------

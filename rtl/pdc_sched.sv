@@ -473,7 +473,8 @@ module pdc_sched
 
   pdc_sched_dir #(
       .WRITE_BURST_LIMIT(WRITE_BURST_LIMIT),
-      .TURN_CLOCKS      (TURN_CLOCKS)
+      .TURN_CLOCKS      (TURN_CLOCKS),
+      .LINE_BURSTS      (1 << BurstBits)
   ) u_dir (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -7,7 +7,8 @@ module pdc_sched_dir
   import pdc_sched_pkg::*;
 #(
     parameter int unsigned WRITE_BURST_LIMIT = 16,
-    parameter int unsigned TURN_CLOCKS       = 64
+    parameter int unsigned TURN_CLOCKS       = 64,
+    parameter int unsigned LINE_BURSTS       = 1
 ) (
     input logic   clk_i,
     input logic   rst_ni,
@@ -33,6 +34,8 @@ module pdc_sched_dir
   `include "pdc_assert.svh"
 
   localparam int unsigned CountWidth = $clog2(TURN_CLOCKS + 1);
+  localparam int unsigned LineShift = $clog2(LINE_BURSTS);
+  localparam int unsigned RtCountWidth = SlotWidth + 1 + LineShift;
 
   // ===========================================================================
   // Registered inputs
@@ -95,25 +98,28 @@ module pdc_sched_dir
 
   // An eligible real-time read ends write mode, so a port that keeps its
   // lines in flight without a gap would hold every write back. Once
-  // cfg.rt_max_lines real-time CAS have issued since the last such turn,
-  // expired writes or a queue at the high watermark take one write turn that
-  // the real-time read does not end.
-  logic [SlotWidth:0] rt_lines_q;
-  logic               rt_turn_q;
-  logic               rt_turn_due;
+  // cfg.rt_max_lines real-time lines have had their CAS since the last such
+  // turn, expired writes or a queue at the high watermark take one write turn
+  // that the real-time read does not end. The count is in bursts, because a
+  // line is several bursts on a narrow channel.
+  logic [RtCountWidth-1:0] rt_cas_count_q;
+  logic [RtCountWidth-1:0] rt_cas_limit;
+  logic                    rt_turn_q;
+  logic                    rt_turn_due;
 
-  assign rt_turn_due = (rt_lines_q >= cfg_i.rt_max_lines) &&
+  assign rt_cas_limit = RtCountWidth'(cfg_i.rt_max_lines) << LineShift;
+  assign rt_turn_due = (rt_cas_count_q >= rt_cas_limit) &&
       (wr_expired_q || (wq_count_i >= cfg_i.wq_high));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rt_lines_q <= '0;
-      rt_turn_q  <= 1'b0;
+      rt_cas_count_q <= '0;
+      rt_turn_q      <= 1'b0;
     end else begin
       if (!write_mode_q && write_mode_d && rt_turn_due) begin
-        rt_lines_q <= '0;
-      end else if (rt_cas_i && (rt_lines_q < cfg_i.rt_max_lines)) begin
-        rt_lines_q <= rt_lines_q + 1'b1;
+        rt_cas_count_q <= '0;
+      end else if (rt_cas_i && (rt_cas_count_q < rt_cas_limit)) begin
+        rt_cas_count_q <= rt_cas_count_q + 1'b1;
       end
       rt_turn_q <= write_mode_d && (rt_turn_q || (!write_mode_q && rt_turn_due));
     end
@@ -156,8 +162,8 @@ module pdc_sched_dir
 
   // Spacing of turns against real-time reads
 `ifdef PDC_ASSERT_ON
-  logic [SlotWidth:0] rt_since_turn_q;
-  logic               rt_turn_start;
+  logic [RtCountWidth-1:0] rt_since_turn_q;
+  logic                    rt_turn_start;
 
   assign rt_turn_start = !write_mode_q && write_mode_d && rt_eligible_q;
 
@@ -172,7 +178,7 @@ module pdc_sched_dir
   end
 `endif
 
-  `PDC_ASSERT(RtTurnSpacing, rt_turn_start |-> (rt_since_turn_q >= cfg_i.rt_max_lines))
+  `PDC_ASSERT(RtTurnSpacing, rt_turn_start |-> (rt_since_turn_q >= rt_cas_limit))
   `PDC_ASSERT(RtTurnDue, rt_turn_start |-> (wr_expired_q || (wq_count_i >= cfg_i.wq_high)))
   `PDC_COVER(WriteTurnAgainstRt, rt_turn_start)
 

@@ -107,7 +107,11 @@ module pdc_sched_dir
   logic                    rt_turn_q;
   logic                    rt_turn_due;
 
-  assign rt_cas_limit = RtCountWidth'(cfg_i.rt_max_lines) << LineShift;
+  always_comb begin
+    rt_cas_limit                           = '0;
+    rt_cas_limit[RtCountWidth-1:LineShift] = cfg_i.rt_max_lines;
+  end
+
   assign rt_turn_due = (rt_cas_count_q >= rt_cas_limit) &&
       (wr_expired_q || (wq_count_i >= cfg_i.wq_high));
 

@@ -744,20 +744,22 @@ A write behind a real-time stream waits until it passes its age limit
 (``cfg.wr_age_limit``) or the write queue reaches ``cfg.wq_high``. From then
 on it gets a write turn after at most ``RT_MAX_LINES`` real-time lines, each
 within the per-line term of the real-time bound (tRC plus one hazard write
-service, 123 tCK). The wait for one turn is therefore RT_MAX_LINES x (tRC +
-hazard write service) + 155 tCK, which is 647 tCK (324 clocks) at the reset
-timings, plus a maintenance window and an age holder's service when they fall
-in it. A turn serves up to ``WriteBurstLimit`` WRITEs, the expired ones
-first, and fewer when ``TurnClocks`` ends it, so a write waits for its age
-limit and then for one such interval per turn that it needs.
+service). The wait for one turn is therefore RT_MAX_LINES x (tRC + hazard
+write service) + 155 tCK, which is 647 tCK (324 clocks) at the reset timings
+with the hazard write service of 72 tCK that the README counts, plus a
+maintenance window and an age holder's service when they fall in it. A turn
+serves up to ``WriteBurstLimit`` WRITEs, and fewer when ``TurnClocks`` ends
+it, so a write waits for its age limit and then for one such interval per
+turn that it needs.
 
 The scheduler's unit testbench streams real-time reads to two banks with four
 always queued, while 24 writes to two other banks pass an age limit of 64
 clocks. Every write must issue within its age limit and, for each of three
 turns, four real-time lines of 80 clocks and one turn with its turnarounds
-(1,264 clocks). The printed worst wait is 148 clocks on seed 1 of the default
-build, where the same case on the earlier direction control leaves 18 of the
-24 writes unissued.
+(1,264 clocks). The printed worst write wait is 148 clocks on seeds 1 to 3 of
+the default build and 108 clocks on the build with DQ 16, x8 devices, two
+ranks and queue depth 8. With the earlier direction control the same case
+leaves 18 of the 24 writes unissued on seed 1 of the default build.
 
 With DM off, a partial write first issues a merge READ into a free merge
 slot, in either mode, then its WRITE once the old data is in the slot. A write

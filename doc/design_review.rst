@@ -324,7 +324,7 @@ Finding B5 was left open by the review of section 1.4 and has since been
 fixed by a handover of the bank from a real-time holder to an expired entry
 (architecture section 5.2). The handovers were later spaced to limit their
 cost to the real-time bound. The failing case and the cases that the fix had
-to settle are listed below. They are numbered C1 to C8.
+to settle are listed below. They are numbered C1 to C9.
 
 .. list-table::
    :header-rows: 1
@@ -418,3 +418,15 @@ to settle are listed below. They are numbered C1 to C8.
        read turn.
      - not exercised by a directed case. ``target2_rmw`` measures the
        real-time latency
+   * - C9
+     - A real-time port keeps its lines in flight to a bank other than that
+       of the queued writes. A real-time read is eligible in nearly every
+       clock, so write mode is never entered, the write queue fills and the
+       writers' AW channels stall for as long as the stream lasts.
+     - high
+     - After ``cfg.rt_max_lines`` real-time lines since the last such turn,
+       an expired write or a write queue at the high watermark takes one
+       write turn that the real-time read does not end. The real-time bound
+       adds one turn, 155 tCK (architecture section 5.3).
+     - ``unit-sched`` case "Writes behind a real-time stream", which fails
+       on the earlier RTL. Third phase of ``rt_bank_stream``

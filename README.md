@@ -102,15 +102,23 @@ beat.
 | Bank preparation | tRAS + tRP + tFAW + tRCD | 98 |
 | CAS slot | tCCD_L | 6 |
 | Read return | trddata_en + tphy_rdlat + 4 + 2 | 29 |
-| One write service for a same-line hazard | tCCD_L + RL + 4 + tphy_rdlat + (RL + 6 - CWL) + 4 + (CWL + 4 + tWTR_L) | 72 |
-| Three earlier real-time lines | 3 x (tRC + hazard write service) | 369 |
-| Total | | 1161 |
+| One write service for a same-line hazard | tCCD_L + RL + 4 + tphy_rdlat + (RL + 6 - CWL) + 4 + (CWL + 4 + tWTR_L) + 2 x (TurnClocks + 2) | 204 |
+| Three earlier real-time lines | 3 x (tRC + hazard write service) | 765 |
+| One age holder of the bank | max(2 x (TurnClocks + 2), 2 x (RunClocks + 3) + tRP + tFAW + tRCD) + (tCCD_L + RL + 4 + tphy_rdlat) + 2 x (TurnClocks + 2) + (CWL + 4 + tWTR_L) + (RL + 6 - CWL) + 2 x tCCD_L + 2 | 346 |
+| One write turn against the real-time stream | 2 x (TurnClocks + 2) + CWL + 4 + tWTR_L | 155 |
+| Total | | 2190 |
 
-The bound is 1161 tCK, which is 581 controller clocks. The maintenance unit
-takes each step one clock after the scheduler accepts its command, and a bank
-reservation is granted one clock after it is requested, so these two terms
-were added when the issue path was pipelined. Target 2 prints the measured
-maximum against the bound and fails above it.
+The bound is 2190 tCK, which is 1095 controller clocks, with `TurnClocks` =
+64 and `RunClocks` = 32 (the scheduler's turn and row-run limits). The
+maintenance unit takes each step one clock after the scheduler accepts its
+command, and a bank reservation is granted one clock after it is requested.
+The write that a real-time read depends on can wait for one read turn while
+an expired read claims turns. An expired best-effort request of the real-time
+bank takes the bank at most once in `RT_MAX_LINES` real-time reservations, and
+writes take one turn against a real-time stream at most once in
+`RT_MAX_LINES` real-time lines, so each of the last two terms is counted once
+(architecture sections 5.2 and 5.3). Target 2 prints the measured maximum
+against the bound and fails above it.
 
 ## Measured results
 

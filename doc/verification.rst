@@ -359,7 +359,10 @@ reference functions, run by ``make test`` on seed 1 in the builds given.
        a bank and timing model, queue-to-CAS and real-time bounds,
        ``queues_empty_o`` against the bench's model in every clock, the clock
        in which write mode starts at the high watermark, the review cases B1
-       to B3 and the worst best-effort wait at six age-limit pairs
+       to B3, the worst best-effort wait at six age-limit pairs held to the
+       bench's progress bound, expired entries behind a dense and a sparse
+       real-time stream to their bank (handover spacing and wait), and writes
+       behind a real-time stream to other banks
    * - ``dv/unit/timing``
      - ``pdc_timing``
      - x16 and x8, one and two ranks

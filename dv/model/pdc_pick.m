@@ -7,568 +7,1106 @@
 -- =============================================================================
 
 const
-  BANKS:      2;      -- one bank in each of two bank groups
-  ROWS:       2;
-  RDEPTH:     2;      -- read-queue entries
-  WDEPTH:     2;      -- write-queue entries
-  REQUESTS:   3;      -- requests written into the queues in a run
-  BURST_LIMIT: 1;     -- WRITEs before an expired read ends write mode
+  BANKS:       2;     -- one bank in each of two bank groups, one rank
+  ROWS:        2;
+  DEPTH:       2;     -- entries of each queue
+  REQUESTS:    3;     -- requests written into the queues in a run
+  BURST_LIMIT: 1;     -- CAS of the current mode before a claimed turn ends
+  ONE_BANK:    false; -- every request to bank 0
+  WQ_HIGH:     2;     -- write watermarks
+  WQ_LOW:      1;
 
   -- Design switches. The shipped design sets all of them; model.mk clears
   -- one at a time to replay the counterexamples listed in doc/models.rst.
-  KILL_STALE:       true;   -- stage 2 drops candidates made stale last clock
-  HIT_FROM_COMMAND: true;   -- a new entry takes its row-hit bit from this clock's ACT or PRE
-  DEP_MASK_ISSUING: true;   -- a settling read ignores the write whose WRITE issues now
+  KILL_STALE:       true;   -- stage 2 drops candidates of banks commanded last clock
+  SKIP_TOUCHED:     true;   -- stage 1 and the ACT-only offer leave out banks commanded last clock
+  HIT_FROM_COMMAND: true;   -- a new entry takes its row-hit bit from the registered ACT or PRE
+  DEP_MASK_ISSUING: true;   -- a new read ignores the write whose WRITE is registered
   TURN_NEEDS_BANK:  true;   -- only entries free to use their bank steer the direction
+  ONE_AGE_PER_RANK: true;   -- a rank holds at most one age reservation
+  AGE_AFTER_RT:     true;   -- a real-time read does not take a bank from an age holder,
+                            -- and an expired entry takes the bank after a real-time holder
 
 type
   bank_t:  0..BANKS-1;
   row_t:   0..ROWS-1;
-  rslot_t: 0..RDEPTH-1;
-  wslot_t: 0..WDEPTH-1;
+  slot_t:  0..DEPTH-1;
   id_t:    0..REQUESTS;     -- request number, 0 for none
-  wref_t:  0..WDEPTH;       -- write slot + 1, 0 for none
+  wref_t:  0..DEPTH;        -- write slot + 1, 0 for none
+  count_t: 0..DEPTH;
+  wait_t:  0..2;
 
   kind_t:  enum { K_NONE, K_READ, K_RT_READ, K_WRITE };
-  cmd_t:   enum { C_ACT, C_PRE };
+  event_t: enum { E_NONE, E_READ_AGE, E_WRITE_AGE, E_BOUND };
 
   entry_t: record
+    valid:     boolean;
+    id:        id_t;
+    bank:      bank_t;
+    row:       row_t;
+    rt:        boolean;
+    expired:   boolean;
+    hit:       boolean;
+    dep:       wref_t;      -- write the read waits for
+    ghost_dep: id_t;        -- same, by request number
+    waits:     wait_t;      -- real-time reservations waited through while expired
+  end;
+
+  -- Stage-1 candidate of one queue and one bank group
+  cand_t: record
     valid:   boolean;
+    slot:    slot_t;
     id:      id_t;
+    top:     boolean;
+    expired: boolean;
+    pre:     boolean;       -- row candidates: PRE, else ACT
+  end;
+
+  -- Registered stage-2 choice
+  issue_t: record
+    cas_valid: boolean;
+    cas_write: boolean;
+    cas_slot:  slot_t;
+    cas_bank:  bank_t;
+    row_valid: boolean;
+    row_pre:   boolean;
+    row_bank:  bank_t;
+    row_row:   row_t;
+  end;
+
+  holder_t: record
+    valid: boolean;
+    rt:    boolean;
+    write: boolean;
+    slot:  slot_t;
+    dep:   wref_t;
+  end;
+
+  offer_t: record
+    valid: boolean;
+    slot:  slot_t;
+  end;
+
+  -- Request in the first clock of its admission
+  new_t: record
+    valid:   boolean;
+    kind:    kind_t;
     bank:    bank_t;
     row:     row_t;
-    rt:      boolean;
-    expired: boolean;
-    hit:     boolean;
-    fresh:   boolean;       -- written into the queue last clock
-    settled: boolean;       -- read dependency compare done
-    dep:     wref_t;        -- write the read waits for
-    ghost_dep: id_t;        -- same, by request number, set at the queue write
+    id:      id_t;
+    closed:  boolean;
+    held:    boolean;
+    need_rd: boolean;
+    need_wr: boolean;
   end;
 
-  cas_cand_t: record
-    valid: boolean;
-    write: boolean;
-    slot:  0..1;
-    id:    id_t;
-    bank:  bank_t;
-    row:   row_t;
+  view_t: record
+    top:     boolean;
+    priv:    boolean;
+    resv:    boolean;
+    held:    boolean;
+    rt_held: boolean;
+    cas:     boolean;
+    row:     boolean;
   end;
 
-  row_cand_t: record
-    valid: boolean;
-    write: boolean;
-    slot:  0..1;
-    id:    id_t;
-    bank:  bank_t;
-    row:   row_t;
-    cmd:   cmd_t;
+  summary_t: record
+    need_rd: boolean;
+    need_wr: boolean;
+    hit_rd:  boolean;
+    hit_wr:  boolean;
   end;
+
+  queue_t:   array [slot_t] of entry_t;
+  cands_t:   array [bank_t] of cand_t;
+  holders_t: array [bank_t] of holder_t;
+  sums_t:    array [bank_t] of summary_t;
+  views_t:   array [slot_t] of view_t;
 
 var
-  rq:          array [rslot_t] of entry_t;
-  wq:          array [wslot_t] of entry_t;
+  rq:          queue_t;
+  wq:          queue_t;
   open:        array [bank_t] of boolean;
   open_row:    array [bank_t] of row_t;
+  newq:        new_t;
 
-  -- Stage-1 registers, one set per bank group
-  cas_rd:      array [bank_t] of cas_cand_t;
-  cas_wr:      array [bank_t] of cas_cand_t;
-  row_cand:    array [bank_t] of row_cand_t;
+  -- Stage-1 registers
+  cas_rd:      cands_t;
+  cas_wr:      cands_t;
+  row_rd:      cands_t;
+  row_wr:      cands_t;
 
-  -- What stage 2 issued last clock
-  prev_bank:   array [bank_t] of boolean;
-  prev_id:     array [0..1] of id_t;
-  last_cas_bank: bank_t;
+  -- Stage-2 register
+  issue_q:     issue_t;
 
-  -- Bank reservations as seen last clock
-  prev_holder: array [bank_t] of id_t;
+  -- Reservations, their offers and the copies that stage 1 reads
+  holder:      holders_t;
+  prev_holder: holders_t;
+  rt_req:      offer_t;
+  rd_exp:      offer_t;
+  wr_exp:      offer_t;
+  turn_write:  boolean;
+  owed:        array [bank_t] of boolean;
 
+  -- Row-hit runs
+  run_done:    array [bank_t] of boolean;
+
+  -- Bank summaries
+  sum_bank:    sums_t;
+
+  -- Direction
   write_mode:  boolean;
-  read_turn:   boolean;     -- an expired read has its turn after a write burst
-  burst_count: 0..BURST_LIMIT;
+  rt_elig_q:   boolean;
+  read_claim_q: boolean;
+  wr_hold_q:   boolean;
+  turn_cas:    0..BURST_LIMIT;
+  turn_long:   boolean;     -- TurnClocks reached
+
+  -- Checks
   next_id:     id_t;
   done:        array [id_t] of boolean;
+  held_for:    array [bank_t] of 0..2;
   tick:        boolean;     -- toggles once drained, so only a stuck pipeline stutters
+
+  -- Facts for the rule guard, functions of the state above
+  g_cas_ties:  0..2;
+  g_row_ties:  0..5;
+  g_rd_room:   boolean;
+  g_wr_room:   boolean;
+  g_rd_young:  boolean;
+  g_wr_young:  boolean;
+  g_line_busy: array [bank_t] of array [row_t] of boolean;
+
+  -- Stage-1 results of the current state, found once for every rule
+  d_rv:        views_t;
+  d_wv:        views_t;
+  d_cas_rd:    cands_t;
+  d_cas_wr:    cands_t;
+  d_row_rd:    cands_t;
+  d_row_wr:    cands_t;
 
 -- =============================================================================
 -- Entry views
 -- =============================================================================
 
-function entry(write: boolean; slot: 0..1): entry_t;
+function ent(write: boolean; s: slot_t): entry_t;
 begin
-  if write then return wq[slot]; else return rq[slot]; endif;
+  if write then return wq[s]; else return rq[s]; endif;
 end;
 
-function older(a: entry_t; b: entry_t): boolean;
+function e_bank(write: boolean; s: slot_t): bank_t;
 begin
-  return a.id < b.id;
+  if write then return wq[s].bank; else return rq[s].bank; endif;
 end;
 
--- Reservation holder of a bank: the oldest real-time read of it, else the
--- oldest expired entry of it. 0 when the bank is free.
-function holder(b: bank_t): id_t;
-var best: id_t;
+function e_expired(write: boolean; s: slot_t): boolean;
 begin
-  best := 0;
-  for s: rslot_t do
-    if rq[s].valid & rq[s].bank = b & rq[s].rt & (best = 0 | rq[s].id < best) then
-      best := rq[s].id;
-    endif;
-  end;
-  if best != 0 then return best; endif;
-  for s: rslot_t do
-    if rq[s].valid & rq[s].bank = b & rq[s].expired & (best = 0 | rq[s].id < best) then
-      best := rq[s].id;
-    endif;
-  end;
-  for s: wslot_t do
-    if wq[s].valid & wq[s].bank = b & wq[s].expired & (best = 0 | wq[s].id < best) then
-      best := wq[s].id;
-    endif;
-  end;
-  return best;
+  if write then return wq[s].expired; else return rq[s].expired; endif;
 end;
 
--- Request number of the write a holder waits for, 0 for none
-function holder_dep(h: id_t): id_t;
-var d: id_t;
+function e_id(write: boolean; s: slot_t): id_t;
 begin
-  d := 0;
-  for s: rslot_t do
-    if rq[s].valid & rq[s].id = h & rq[s].settled & rq[s].dep != 0 then
-      d := wq[rq[s].dep - 1].id;
-    endif;
-  end;
-  return d;
+  if write then return wq[s].id; else return rq[s].id; endif;
 end;
 
-function may_use_bank(e: entry_t): boolean;
-var h: id_t;
+function e_row(write: boolean; s: slot_t): row_t;
 begin
-  h := holder(e.bank);
-  return h = 0 | h = e.id | holder_dep(h) = e.id;
+  if write then return wq[s].row; else return rq[s].row; endif;
 end;
 
-function urgent(s: wslot_t): boolean;
+function e_valid(write: boolean; s: slot_t): boolean;
 begin
-  return exists r: rslot_t do rq[r].valid & rq[r].settled & rq[r].dep = s + 1 end;
+  if write then return wq[s].valid; else return rq[s].valid; endif;
 end;
 
-function high_class(e: entry_t; write: boolean; s: 0..1): boolean;
+function is_holder(h: holder_t; write: boolean; s: slot_t): boolean;
 begin
-  return e.rt | e.expired | (write & urgent(s));
+  return h.valid & h.write = write & h.slot = s;
 end;
 
--- True when candidate a ranks above candidate b
-function ranks_above(ea: entry_t; ca: boolean; eb: entry_t; cb: boolean): boolean;
+function is_dep(h: holder_t; write: boolean; s: slot_t): boolean;
 begin
-  if ca != cb then return ca; endif;
-  return older(ea, eb);
+  return write & h.valid & !h.write & h.dep = s + 1;
 end;
 
-function mode_has_bank(b: bank_t): boolean;
+-- A write that a read waits for is urgent, and of the top class for a
+-- real-time read
+function urgent(s: slot_t): boolean;
 begin
-  if write_mode then
-    return exists s: wslot_t do wq[s].valid & wq[s].bank = b end;
-  else
-    return exists s: rslot_t do rq[s].valid & rq[s].bank = b end;
-  endif;
+  return exists r: slot_t do rq[r].valid & rq[r].dep = s + 1 end;
 end;
 
-function mode_hits_bank(b: bank_t): boolean;
+function rt_dep(s: slot_t): boolean;
 begin
-  if write_mode then
-    return exists s: wslot_t do wq[s].valid & wq[s].bank = b & wq[s].hit end;
-  else
-    return exists s: rslot_t do rq[s].valid & rq[s].bank = b & rq[s].hit end;
-  endif;
+  return exists r: slot_t do rq[r].valid & rq[r].rt & rq[r].dep = s + 1 end;
 end;
 
-function cas_ready(e: entry_t; write: boolean): boolean;
+function touched(b: bank_t): boolean;
 begin
-  if !e.valid | !e.hit | !may_use_bank(e) then return false; endif;
-  if write then return true; endif;
-  return e.settled & e.dep = 0;
+  return (issue_q.cas_valid & issue_q.cas_bank = b) | (issue_q.row_valid & issue_q.row_bank = b);
 end;
 
--- Row command an entry needs, if it may have one now
-function row_ready(e: entry_t; write: boolean): boolean;
-var h: id_t;
+function leaving(write: boolean; s: slot_t): boolean;
 begin
-  if !e.valid | e.hit | !may_use_bank(e) then return false; endif;
-  h := holder(e.bank);
-  if h != 0 then return true; endif;
-  if write != write_mode & mode_has_bank(e.bank) then return false; endif;
-  if open[e.bank] & mode_hits_bank(e.bank) then return false; endif;
-  return true;
+  return issue_q.cas_valid & issue_q.cas_write = write & issue_q.cas_slot = s;
 end;
 
 -- =============================================================================
 -- Stage 1
 -- =============================================================================
 
-procedure stage1(var next_rd: array [bank_t] of cas_cand_t;
-                 var next_wr: array [bank_t] of cas_cand_t;
-                 var next_row: array [bank_t] of row_cand_t);
-var best_e: entry_t;
-var best_c: boolean;
-var e: entry_t;
-var c: boolean;
+-- The run of an open row is over for stage 1, which sees a real-time holder
+-- one clock late
+function run_over(b: bank_t): boolean;
 begin
-  for b: bank_t do
-    next_rd[b].valid := false;
-    next_wr[b].valid := false;
-    next_row[b].valid := false;
-    undefine best_e;
-    best_c := false;
+  return run_done[b] | (prev_holder[b].valid & prev_holder[b].rt);
+end;
 
-    -- Read CAS
-    for s: rslot_t do
-      e := rq[s];
-      if e.valid & e.bank = b & cas_ready(e, false) then
-        c := high_class(e, false, s);
-        if !next_rd[b].valid | ranks_above(e, c, best_e, best_c) then
-          next_rd[b].valid := true;
-          next_rd[b].write := false;
-          next_rd[b].slot := s;
-          next_rd[b].id := e.id;
-          next_rd[b].bank := b;
-          next_rd[b].row := e.row;
-          best_e := e;
-          best_c := c;
-        endif;
+-- Flags of every entry of one queue, from the state at the start of a clock.
+-- The reservation flags follow the holder register one clock later.
+procedure view(write: boolean; var q: queue_t; var v: views_t);
+var h: holder_t;
+var b: bank_t;
+var mode_ok: boolean;
+var pre_ok: boolean;
+var hits: boolean;
+begin
+  for s: slot_t do
+    if q[s].valid then
+      b := q[s].bank;
+      h := prev_holder[b];
+      v[s].priv := is_holder(h, write, s) | is_dep(h, write, s);
+      v[s].resv := h.valid & !v[s].priv;
+      v[s].held := h.valid;
+      v[s].rt_held := h.valid & h.rt;
+      if write then
+        v[s].top := rt_dep(s) | v[s].priv;
+        v[s].cas := q[s].hit & write_mode;
+        mode_ok := write_mode | v[s].priv | !sum_bank[b].need_rd;
+      else
+        v[s].top := q[s].rt | v[s].priv;
+        v[s].cas := q[s].hit & !write_mode & q[s].dep = 0;
+        mode_ok := !write_mode | v[s].priv | !sum_bank[b].need_wr;
       endif;
-    end;
-
-    -- Write CAS
-    for s: wslot_t do
-      e := wq[s];
-      if e.valid & e.bank = b & cas_ready(e, true) then
-        c := high_class(e, true, s);
-        if !next_wr[b].valid | ranks_above(e, c, best_e, best_c) then
-          next_wr[b].valid := true;
-          next_wr[b].write := true;
-          next_wr[b].slot := s;
-          next_wr[b].id := e.id;
-          next_wr[b].bank := b;
-          next_wr[b].row := e.row;
-          best_e := e;
-          best_c := c;
-        endif;
+      if write_mode then hits := sum_bank[b].hit_wr; else hits := sum_bank[b].hit_rd; endif;
+      pre_ok := (v[s].priv & run_over(b)) | !hits;
+      v[s].row := !q[s].hit & !v[s].resv & mode_ok & (!open[b] | pre_ok);
+      if v[s].resv & run_over(b) then v[s].cas := false; endif;
+      if SKIP_TOUCHED & touched(b) then
+        v[s].cas := false;
+        v[s].row := false;
       endif;
-    end;
-
-    -- Row command over both queues
-    for w: boolean do
-      for s: 0..1 do
-        e := entry(w, s);
-        if e.valid & e.bank = b & row_ready(e, w) then
-          c := high_class(e, w, s);
-          if !next_row[b].valid | ranks_above(e, c, best_e, best_c) then
-            next_row[b].valid := true;
-            next_row[b].write := w;
-            next_row[b].slot := s;
-            next_row[b].id := e.id;
-            next_row[b].bank := b;
-            next_row[b].row := e.row;
-            if open[b] then next_row[b].cmd := C_PRE; else next_row[b].cmd := C_ACT; endif;
-            best_e := e;
-            best_c := c;
-          endif;
-        endif;
-      end;
-    end;
+    else
+      undefine v[s];
+      v[s].cas := false;
+      v[s].row := false;
+    endif;
   end;
+end;
+
+procedure clear_cand(var c: cand_t);
+begin
+  undefine c;
+  c.valid := false;
+end;
+
+-- Best entry of one queue and bank group for a CAS or a row command: top
+-- class, then expired, then oldest
+procedure stage1(var q: queue_t; var v: views_t; b: bank_t; is_row: boolean; var c: cand_t);
+var ready: boolean;
+var better: boolean;
+begin
+  clear_cand(c);
+  for s: slot_t do
+    if is_row then ready := v[s].row; else ready := v[s].cas; endif;
+    if ready & q[s].bank = b then
+      if !c.valid then
+        better := true;
+      elsif v[s].top != c.top then
+        better := v[s].top;
+      elsif q[s].expired != c.expired then
+        better := q[s].expired;
+      else
+        better := q[s].id < c.id;
+      endif;
+      if better then
+        c.valid := true;
+        c.slot := s;
+        c.id := q[s].id;
+        c.top := v[s].top;
+        c.expired := q[s].expired;
+        c.pre := is_row & open[b];
+      endif;
+    endif;
+  end;
+end;
+
+-- =============================================================================
+-- Stage 2
+-- =============================================================================
+
+-- Rank of a candidate: top class, then expired. The bank group preference
+-- of the CAS choice is left to the free choice among equals.
+function key(c: cand_t): 0..3;
+var k: 0..3;
+begin
+  k := 0;
+  if c.top then k := k + 2; endif;
+  if c.expired then k := k + 1; endif;
+  return k;
+end;
+
+function alive(c: cand_t; b: bank_t): boolean;
+begin
+  return c.valid & !(KILL_STALE & touched(b));
 end;
 
 -- =============================================================================
 -- Checks at issue
 -- =============================================================================
 
-procedure check_reservation(b: bank_t; id: id_t);
-var h: id_t;
+function holder_id(b: bank_t): id_t;
 begin
-  h := holder(b);
-  if h != 0 & h = prev_holder[b] & h != id & holder_dep(h) != id then
-    error "command to a reserved bank for another entry";
+  return e_id(holder[b].write, holder[b].slot);
+end;
+
+function holder_dep_id(b: bank_t): id_t;
+begin
+  if holder[b].dep = 0 then return 0; endif;
+  return wq[holder[b].dep - 1].id;
+end;
+
+-- A reservation that stage 1 has seen stops the ACT and PRE of every other
+-- entry of its bank, and a real-time one also stops their CAS
+procedure check_reservation(b: bank_t; id: id_t; is_cas: boolean);
+begin
+  if holder[b].valid & held_for[b] = 2 & holder_id(b) != id & holder_dep_id(b) != id then
+    if !is_cas then error "row command to a reserved bank for another entry"; endif;
+    if holder[b].rt then error "CAS to a bank reserved by a real-time read for another entry"; endif;
   endif;
 end;
 
-procedure check_cas(c: cas_cand_t);
+-- Bank state at the DRAM, which the bank table reaches one clock later
+function dram_open(b: bank_t): boolean;
+begin
+  if issue_q.row_valid & issue_q.row_bank = b then return !issue_q.row_pre; endif;
+  return open[b];
+end;
+
+function dram_row(b: bank_t): row_t;
+begin
+  if issue_q.row_valid & issue_q.row_bank = b then return issue_q.row_row; endif;
+  return open_row[b];
+end;
+
+procedure check_cas(write: boolean; c: cand_t; b: bank_t);
 var e: entry_t;
 begin
-  e := entry(c.write, c.slot);
+  e := ent(write, c.slot);
   if !e.valid | e.id != c.id then error "CAS for an entry that is gone or replaced"; endif;
   if done[c.id] then error "CAS issued twice"; endif;
-  if !open[c.bank] then error "CAS to a closed bank"; endif;
-  if open_row[c.bank] != e.row then error "CAS to the wrong row"; endif;
-  if !c.write & e.ghost_dep != 0 & !done[e.ghost_dep] then
+  if !dram_open(b) then error "CAS to a closed bank"; endif;
+  if dram_row(b) != e.row then error "CAS to the wrong row"; endif;
+  if !write & e.ghost_dep != 0 & !done[e.ghost_dep] then
     error "READ before the WRITE it depends on";
   endif;
-  if c.write != write_mode then error "CAS from the queue of the other mode"; endif;
-  check_reservation(c.bank, c.id);
+  if write != write_mode then error "CAS from the queue of the other mode"; endif;
+  check_reservation(b, c.id, true);
 end;
 
-procedure check_row(c: row_cand_t);
+procedure check_row(pre: boolean; b: bank_t; id: id_t);
 begin
-  if c.cmd = C_ACT & open[c.bank] then error "ACT to an open bank"; endif;
-  if c.cmd = C_PRE & !open[c.bank] then error "PRE to a closed bank"; endif;
-  check_reservation(c.bank, c.id);
+  if !pre & dram_open(b) then error "ACT to an open bank"; endif;
+  if pre & !dram_open(b) then error "PRE to a closed bank"; endif;
+  check_reservation(b, id, false);
 end;
 
 -- =============================================================================
 -- One clock
 -- =============================================================================
 
--- new_kind, new_bank, new_row: request written into a queue this clock.
--- cas_ok, row_ok: legality from the timing tracker. expire: age event.
+function queue_count(write: boolean): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for s: slot_t do
+    if e_valid(write, s) then n := n + 1; endif;
+  end;
+  return n;
+end;
+
+-- ACT-only candidate of the request admitted last clock
+function new_alive(): boolean;
+var ok: boolean;
+begin
+  if !newq.valid | !newq.closed | newq.held | (KILL_STALE & touched(newq.bank)) then
+    return false;
+  endif;
+  if newq.kind = K_WRITE then
+    ok := write_mode | !newq.need_rd;
+  else
+    ok := !write_mode | !newq.need_wr;
+  endif;
+  return ok;
+end;
+
+-- Stage-2 candidates of the highest rank, for the rule guard
+function cas_ties(): 0..2;
+var c: cand_t;
+var n: 0..2;
+var top_key: 0..3;
+begin
+  n := 0;
+  top_key := 0;
+  for b: bank_t do
+    if write_mode then c := cas_wr[b]; else c := cas_rd[b]; endif;
+    if alive(c, b) then
+      if n = 0 | key(c) > top_key then
+        top_key := key(c);
+        n := 1;
+      elsif key(c) = top_key then
+        n := n + 1;
+      endif;
+    endif;
+  end;
+  return n;
+end;
+
+function row_ties(): 0..5;
+var c: cand_t;
+var n: 0..5;
+var top_key: 0..3;
+begin
+  n := 0;
+  top_key := 0;
+  for r: 0..3 do
+    if r % 2 = 1 then c := row_wr[r / 2]; else c := row_rd[r / 2]; endif;
+    if alive(c, r / 2) then
+      if n = 0 | key(c) > top_key then
+        top_key := key(c);
+        n := 1;
+      elsif key(c) = top_key then
+        n := n + 1;
+      endif;
+    endif;
+  end;
+  if new_alive() then
+    if n = 0 | (newq.kind = K_RT_READ ? 2 : 0) > top_key then
+      n := 1;
+    elsif (newq.kind = K_RT_READ ? 2 : 0) = top_key then
+      n := n + 1;
+    endif;
+  endif;
+  return n;
+end;
+
+function expired_in(b: bank_t): boolean;
+begin
+  return exists s: slot_t do
+           (rq[s].valid & rq[s].bank = b & rq[s].expired & !leaving(false, s)) |
+           (wq[s].valid & wq[s].bank = b & wq[s].expired & !leaving(true, s))
+         end;
+end;
+
+-- Guard facts and stage-1 results of the current state
+procedure guard_facts();
+begin
+  view(false, rq, d_rv);
+  view(true, wq, d_wv);
+  for b: bank_t do
+    stage1(rq, d_rv, b, false, d_cas_rd[b]);
+    stage1(wq, d_wv, b, false, d_cas_wr[b]);
+    stage1(rq, d_rv, b, true, d_row_rd[b]);
+    stage1(wq, d_wv, b, true, d_row_wr[b]);
+  end;
+  g_cas_ties := cas_ties();
+  g_row_ties := row_ties();
+  g_rd_room := queue_count(false) + (newq.valid & newq.kind != K_WRITE ? 1 : 0) < DEPTH;
+  g_wr_room := queue_count(true) + (newq.valid & newq.kind = K_WRITE ? 1 : 0) < DEPTH;
+  g_rd_young := exists s: slot_t do rq[s].valid & !rq[s].expired end;
+  g_wr_young := exists s: slot_t do wq[s].valid & !wq[s].expired end;
+  for b: bank_t do
+    for r: row_t do
+      g_line_busy[b][r] :=
+        (exists s: slot_t do wq[s].valid & !leaving(true, s) & wq[s].bank = b & wq[s].row = r end) |
+        (newq.valid & newq.kind = K_WRITE & newq.bank = b & newq.row = r);
+    end;
+  end;
+end;
+
+-- new_kind, new_bank, new_row: request presented by map_arb this clock.
+-- cas_ok, row_ok: legality from the timing tracker. event: at most one of
+-- the oldest unexpired read (E_READ_AGE) or write (E_WRITE_AGE) passing its
+-- age limit and TurnClocks being reached during a claimed turn (E_BOUND).
+-- pick: which of equal stage-2 candidates wins.
 ruleset new_kind: kind_t; new_bank: bank_t; new_row: row_t;
-        cas_ok: boolean; row_ok: boolean; expire: 0..2 do
+        cas_ok: boolean; row_ok: boolean; event: event_t; pick: 0..2 do
 rule "clock"
   (new_kind = K_NONE | next_id < REQUESTS) &
   (new_kind != K_NONE | (new_bank = 0 & new_row = 0)) &
-  (new_kind != K_READ & new_kind != K_RT_READ | exists s: rslot_t do !rq[s].valid end) &
-  (new_kind != K_RT_READ | !exists s: rslot_t do rq[s].valid & rq[s].rt end) &
-  (new_kind != K_WRITE | exists s: wslot_t do !wq[s].valid end) &
-  -- map_arb holds a write whose line is already queued
-  (new_kind != K_WRITE |
-   !exists s: wslot_t do wq[s].valid & wq[s].bank = new_bank & wq[s].row = new_row end)
+  -- Rows are only compared and banks are symmetric, so the first request
+  -- may as well use bank 0 and row 0
+  (next_id != 0 | (new_bank = 0 & new_row = 0)) &
+  (!ONE_BANK | new_bank = 0) &
+  -- Queue room, counting the request in its first clock
+  (new_kind = K_NONE | new_kind = K_WRITE | g_rd_room) &
+  (new_kind != K_WRITE | g_wr_room) &
+  -- map_arb holds a write whose line has a queued write
+  (new_kind != K_WRITE | !g_line_busy[new_bank][new_row]) &
+  -- Inputs that change nothing are left out
+  (cas_ok | g_cas_ties > 0) &
+  (row_ok | g_row_ties > 0) &
+  (event != E_READ_AGE | g_rd_young) &
+  (event != E_WRITE_AGE | g_wr_young) &
+  (event != E_BOUND | (!turn_long & read_claim_q)) &
+  (pick = 0 | (cas_ok & pick < g_cas_ties) | (row_ok & pick < g_row_ties))
 ==>
-var cas:      cas_cand_t;
-var row:      row_cand_t;
-var act_new:  row_cand_t;
-var cand:     cas_cand_t;
-var e:        entry_t;
-var first:    boolean;
-var new_hit:  boolean;
-var next_rd:  array [bank_t] of cas_cand_t;
-var next_wr:  array [bank_t] of cas_cand_t;
-var next_row: array [bank_t] of row_cand_t;
-var slot:     0..1;
-var placed:   boolean;
-var reads_waiting: boolean;
-var rt_eligible:   boolean;
-var write_hold:    boolean;
-var expired_read:  boolean;
-var writes_blocked: boolean;
-var wcount:        0..WDEPTH;
-var holders:  array [bank_t] of id_t;
-var wq_start: array [wslot_t] of entry_t;
-var start_hit: boolean;
+var cas_valid:  boolean;
+var cas_write:  boolean;
+var cas_bank:   bank_t;
+var cas_c:      cand_t;
+var cas_key:    0..3;
+var c:          cand_t;
+var k:          0..3;
+var row_valid:  boolean;
+var row_c:      cand_t;
+var row_write:  boolean;
+var row_new:    boolean;
+var row_bank:   bank_t;
+var row_key:    0..3;
+var row_id:     id_t;
+var row_row:    row_t;
+var new_cand:   cand_t;
+var take:       boolean;
+var next_cas_rd: cands_t;
+var next_cas_wr: cands_t;
+var next_row_rd: cands_t;
+var next_row_wr: cands_t;
+var next_rt:    offer_t;
+var next_rd:    offer_t;
+var next_wr:    offer_t;
+var next_sum:   sums_t;
+var next_holder: holders_t;
+var granted:    array [bank_t] of boolean;
+var age_grant:  array [bank_t] of boolean;
+var rt_end:     array [bank_t] of boolean;
+var next_owed:  array [bank_t] of boolean;
+var age_busy:   boolean;
+var rd_ready:   boolean;
+var wr_ready:   boolean;
+var rd_rank_ok: boolean;
+var wr_rank_ok: boolean;
+var b2:         bank_t;
+var found:      boolean;
+var best:       slot_t;
+var rt_elig_i:  boolean;
+var rd_expired_i: boolean;
+var rd_free_i:  boolean;
+var wr_hold_i:  boolean;
+var wr_free_i:  boolean;
+var wr_expired_i: boolean;
+var free_ok:    boolean;
+var rcount:     count_t;
+var wcount:     count_t;
+var read_waiting: boolean;
+var turn_done:  boolean;
+var next_mode:  boolean;
+var alloc_hit:  boolean;
+var alloc_dep:  wref_t;
+var alloc_ghost: id_t;
+var e:          entry_t;
+var placed:     boolean;
+var next_new:   new_t;
+var mode_cas:   boolean;
+var alloc_slot: slot_t;
+var n:          0..5;
+var i:          0..5;
+var rv:         views_t;
+var wv:         views_t;
+var bound:      boolean;
 begin
-  wq_start := wq;
-  start_hit := open[new_bank] & open_row[new_bank] = new_row;
+  bound := event = E_BOUND;
 
-  -- Stage 1 reads the state at the start of the clock
-  stage1(next_rd, next_wr, next_row);
-  for b: bank_t do holders[b] := holder(b); end;
-
-  -- Stage 2: CAS from the current mode, bank group change preferred
-  cas.valid := false;
-  undefine e;
-  for b: bank_t do
-    if write_mode then cand := cas_wr[b]; else cand := cas_rd[b]; endif;
-    if cand.valid & cas_ok &
-       !(KILL_STALE & (prev_bank[cand.bank] | prev_id[0] = cand.id | prev_id[1] = cand.id)) then
-      first := !cas.valid;
-      if !first then
-        first := cand.bank != last_cas_bank & cas.bank = last_cas_bank;
-      endif;
-      if first then cas := cand; endif;
-    endif;
-  end;
-
-  -- Stage 2: row command, never to the bank of this clock's CAS
-  row.valid := false;
-  for b: bank_t do
-    if row_cand[b].valid & row_ok &
-       !(KILL_STALE & (prev_bank[b] | prev_id[0] = row_cand[b].id | prev_id[1] = row_cand[b].id)) &
-       !(cas.valid & cas.bank = b) then
-      if !row.valid then row := row_cand[b]; endif;
-    endif;
-  end;
-
-  -- ACT-only candidate of the entry written last clock
-  act_new.valid := false;
-  for w: boolean do
-    for s: 0..1 do
-      e := entry(w, s);
-      if e.valid & e.fresh & !open[e.bank] & !prev_bank[e.bank] &
-         may_use_bank(e) &
-         !(cas.valid & cas.bank = e.bank) then
-        act_new.valid := true;
-        act_new.write := w;
-        act_new.slot := s;
-        act_new.id := e.id;
-        act_new.bank := e.bank;
-        act_new.row := e.row;
-        act_new.cmd := C_ACT;
+  -- Write that a new read must follow, before this clock's CAS
+  alloc_ghost := 0;
+  if newq.valid & newq.kind != K_WRITE then
+    for s: slot_t do
+      if wq[s].valid & wq[s].bank = newq.bank & wq[s].row = newq.row & !done[wq[s].id] then
+        alloc_ghost := wq[s].id;
       endif;
     end;
+  endif;
+
+  ---------------------------------------------------------------------------
+  -- Stage 2: CAS of the current mode. Equal candidates take turns in the
+  -- RTL, and any of them may win here.
+  ---------------------------------------------------------------------------
+  cas_valid := false;
+  cas_key := 0;
+  n := 0;
+  for b: bank_t do
+    if write_mode then c := cas_wr[b]; else c := cas_rd[b]; endif;
+    if cas_ok & alive(c, b) then
+      k := key(c);
+      if n = 0 | k > cas_key then
+        cas_key := k;
+        n := 1;
+      elsif k = cas_key then
+        n := n + 1;
+      endif;
+    endif;
   end;
-  if !row.valid & act_new.valid & row_ok then row := act_new; endif;
+  i := 0;
+  for b: bank_t do
+    if write_mode then c := cas_wr[b]; else c := cas_rd[b]; endif;
+    if cas_ok & alive(c, b) then
+      if key(c) = cas_key then
+        if i = pick % n then
+          cas_valid := true;
+          cas_c := c;
+          cas_bank := b;
+        endif;
+        i := i + 1;
+      endif;
+    endif;
+  end;
+  cas_write := write_mode;
 
-  -- Checks on what issues
-  if cas.valid then check_cas(cas); endif;
-  if row.valid then check_row(row); endif;
+  ---------------------------------------------------------------------------
+  -- Stage 2: row command, chosen without waiting for the CAS
+  ---------------------------------------------------------------------------
+  -- ACT-only candidate of the request admitted last clock
+  undefine new_cand;
+  new_cand.valid := new_alive();
+  if new_cand.valid then
+    new_cand.top := newq.kind = K_RT_READ;
+    new_cand.expired := false;
+    new_cand.pre := false;
+  endif;
 
-  -- CAS retires its entry
-  if cas.valid then
-    done[cas.id] := true;
-    last_cas_bank := cas.bank;
-    if cas.write then
-      undefine wq[cas.slot];
-      wq[cas.slot].valid := false;
-      for r: rslot_t do
-        if rq[r].valid & rq[r].settled & rq[r].dep = cas.slot + 1 then rq[r].dep := 0; endif;
-      end;
-      if burst_count < BURST_LIMIT then burst_count := burst_count + 1; endif;
+  row_valid := false;
+  row_key := 0;
+  row_new := false;
+  n := 0;
+  for r: 0..4 do
+    if r = 4 then
+      c := new_cand;
+      b2 := 0;
+      if c.valid then b2 := newq.bank; endif;
     else
-      undefine rq[cas.slot];
-      rq[cas.slot].valid := false;
-      read_turn := false;
+      b2 := r / 2;
+      if r % 2 = 1 then c := row_wr[b2]; else c := row_rd[b2]; endif;
+    endif;
+    if row_ok & (r = 4 & c.valid | r != 4 & alive(c, b2)) then
+      k := key(c);
+      if n = 0 | k > row_key then
+        row_key := k;
+        n := 1;
+      elsif k = row_key then
+        n := n + 1;
+      endif;
+    endif;
+  end;
+  i := 0;
+  for r: 0..4 do
+    if r = 4 then
+      c := new_cand;
+      b2 := 0;
+      if c.valid then b2 := newq.bank; endif;
+    else
+      b2 := r / 2;
+      if r % 2 = 1 then c := row_wr[b2]; else c := row_rd[b2]; endif;
+    endif;
+    if row_ok & (r = 4 & c.valid | r != 4 & alive(c, b2)) then
+      if key(c) = row_key then
+        if i = pick % n then
+          row_valid := true;
+          row_c := c;
+          row_new := r = 4;
+          row_write := r % 2 = 1;
+          row_bank := b2;
+        endif;
+        i := i + 1;
+      endif;
+    endif;
+  end;
+
+  -- A winner whose bank has a CAS candidate is dropped for the clock
+  if row_valid & (cas_rd[row_bank].valid | cas_wr[row_bank].valid) then
+    row_valid := false;
+  endif;
+
+  if row_valid then
+    if row_new then
+      row_id := newq.id;
+      row_row := newq.row;
+    else
+      row_id := row_c.id;
+      row_row := e_row(row_write, row_c.slot);
     endif;
   endif;
 
-  -- Read dependencies settle in the first clock of a read, against the write
-  -- queue at the start of the clock
-  for r: rslot_t do
-    if rq[r].valid & !rq[r].settled then
-      rq[r].settled := true;
-      rq[r].dep := 0;
-      for s: wslot_t do
-        if wq_start[s].valid & wq_start[s].bank = rq[r].bank & wq_start[s].row = rq[r].row &
-           !(DEP_MASK_ISSUING & cas.valid & cas.write & cas.slot = s) then
-          rq[r].dep := s + 1;
+  ---------------------------------------------------------------------------
+  -- Checks on what stage 2 chose
+  ---------------------------------------------------------------------------
+  if cas_valid then check_cas(cas_write, cas_c, cas_bank); endif;
+  if row_valid then
+    if row_new then
+      check_row(false, row_bank, row_id);
+    else
+      check_row(row_c.pre, row_bank, row_id);
+    endif;
+  endif;
+  if cas_valid then done[cas_c.id] := true; endif;
+
+  ---------------------------------------------------------------------------
+  -- Stage 1, reservation offers, direction flags and bank summaries, all
+  -- from the state at the start of the clock
+  ---------------------------------------------------------------------------
+  rv := d_rv;
+  wv := d_wv;
+  next_cas_rd := d_cas_rd;
+  next_cas_wr := d_cas_wr;
+  next_row_rd := d_row_rd;
+  next_row_wr := d_row_wr;
+
+  -- Real-time offer: the oldest real-time read whose bank it does not hold
+  undefine next_rt;
+  next_rt.valid := false;
+  for s: slot_t do
+    if rq[s].valid & rq[s].rt & !leaving(false, s) & !rv[s].rt_held &
+       (!next_rt.valid | rq[s].id < rq[next_rt.slot].id) then
+      next_rt.valid := true;
+      next_rt.slot := s;
+    endif;
+  end;
+
+  -- Age offers: the oldest expired entry of each queue whose bank is free
+  undefine next_rd;
+  next_rd.valid := false;
+  undefine next_wr;
+  next_wr.valid := false;
+  for s: slot_t do
+    if rq[s].valid & rq[s].expired & !leaving(false, s) & !rv[s].held &
+       (!next_rd.valid | rq[s].id < rq[next_rd.slot].id) then
+      next_rd.valid := true;
+      next_rd.slot := s;
+    endif;
+    if wq[s].valid & wq[s].expired & !leaving(true, s) & !wv[s].held &
+       (!next_wr.valid | wq[s].id < wq[next_wr.slot].id) then
+      next_wr.valid := true;
+      next_wr.slot := s;
+    endif;
+  end;
+
+  -- Direction flags. With TURN_NEEDS_BANK cleared, reserved entries count too.
+  rt_elig_i := false;
+  rd_expired_i := false;
+  rd_free_i := false;
+  wr_hold_i := false;
+  wr_free_i := false;
+  wr_expired_i := false;
+  for s: slot_t do
+    if rq[s].valid & rq[s].dep = 0 then
+      free_ok := !TURN_NEEDS_BANK | !rv[s].resv;
+      if free_ok then rd_free_i := true; endif;
+      if free_ok & rq[s].rt then rt_elig_i := true; endif;
+      if free_ok & rq[s].expired then rd_expired_i := true; endif;
+    endif;
+    if wq[s].valid then
+      free_ok := !TURN_NEEDS_BANK | !wv[s].resv;
+      if free_ok then wr_free_i := true; endif;
+      if free_ok & wq[s].expired then wr_expired_i := true; endif;
+      if free_ok & (wq[s].expired | urgent(s) | rt_dep(s)) then wr_hold_i := true; endif;
+    endif;
+  end;
+
+  for b: bank_t do
+    next_sum[b].need_rd := exists s: slot_t do rq[s].valid & rq[s].bank = b end;
+    next_sum[b].need_wr := exists s: slot_t do wq[s].valid & wq[s].bank = b end;
+    next_sum[b].hit_rd := exists s: slot_t do
+                            rq[s].valid & rq[s].bank = b & rq[s].hit & rq[s].dep = 0 end;
+    next_sum[b].hit_wr := exists s: slot_t do wq[s].valid & wq[s].bank = b & wq[s].hit end;
+  end;
+
+  ---------------------------------------------------------------------------
+  -- Reservation grants from last clock's offers
+  ---------------------------------------------------------------------------
+  age_busy := false;
+  for b: bank_t do
+    if holder[b].valid & !holder[b].rt then age_busy := true; endif;
+  end;
+  if !ONE_AGE_PER_RANK then age_busy := false; endif;
+  rd_ready := rd_exp.valid & !holder[rq[rd_exp.slot].bank].valid & !leaving(false, rd_exp.slot);
+  wr_ready := wr_exp.valid & !holder[wq[wr_exp.slot].bank].valid & !leaving(true, wr_exp.slot);
+  rd_rank_ok := !age_busy & !(ONE_AGE_PER_RANK & wr_ready & turn_write);
+  wr_rank_ok := !age_busy & !(ONE_AGE_PER_RANK & rd_ready & !turn_write);
+
+  for b: bank_t do
+    next_holder[b] := holder[b];
+    granted[b] := false;
+    age_grant[b] := false;
+    rt_end[b] := false;
+
+    -- Release on the holder's own CAS
+    if holder[b].valid & issue_q.cas_valid & issue_q.cas_bank = b &
+       issue_q.cas_write = holder[b].write & issue_q.cas_slot = holder[b].slot then
+      next_holder[b].valid := false;
+      rt_end[b] := holder[b].rt;
+    endif;
+    -- The write the holder waits for has issued
+    if holder[b].valid & !holder[b].write & holder[b].dep != 0 & issue_q.cas_valid &
+       issue_q.cas_write & issue_q.cas_slot = holder[b].dep - 1 then
+      next_holder[b].dep := 0;
+    endif;
+
+    if rt_req.valid & rq[rt_req.slot].bank = b & !leaving(false, rt_req.slot) &
+       (AGE_AFTER_RT ? (!holder[b].valid & !owed[b]) : !(holder[b].valid & holder[b].rt)) then
+      granted[b] := true;
+      next_holder[b].valid := true;
+      next_holder[b].rt := true;
+      next_holder[b].write := false;
+      next_holder[b].slot := rt_req.slot;
+      next_holder[b].dep := rq[rt_req.slot].dep;
+    elsif rd_ready & rq[rd_exp.slot].bank = b & rd_rank_ok then
+      granted[b] := true;
+      age_grant[b] := true;
+      next_holder[b].valid := true;
+      next_holder[b].rt := false;
+      next_holder[b].write := false;
+      next_holder[b].slot := rd_exp.slot;
+      next_holder[b].dep := rq[rd_exp.slot].dep;
+    elsif wr_ready & wq[wr_exp.slot].bank = b & wr_rank_ok then
+      granted[b] := true;
+      age_grant[b] := true;
+      next_holder[b].valid := true;
+      next_holder[b].rt := false;
+      next_holder[b].write := true;
+      next_holder[b].slot := wr_exp.slot;
+      next_holder[b].dep := 0;
+    endif;
+    -- A dependency that the registered WRITE settles is not taken over
+    if granted[b] & !next_holder[b].write & next_holder[b].dep != 0 & issue_q.cas_valid &
+       issue_q.cas_write & issue_q.cas_slot = next_holder[b].dep - 1 then
+      next_holder[b].dep := 0;
+    endif;
+    if !next_holder[b].valid then
+      undefine next_holder[b];
+      next_holder[b].valid := false;
+    endif;
+
+    -- An expired entry waiting when a real-time reservation ends is owed the bank
+    next_owed[b] := owed[b];
+    if AGE_AFTER_RT & rt_end[b] & expired_in(b) then next_owed[b] := true; endif;
+    if age_grant[b] then next_owed[b] := false; endif;
+  end;
+  if rd_ready & wr_ready & !age_busy then turn_write := !turn_write; endif;
+
+  ---------------------------------------------------------------------------
+  -- Direction for the next clock, from last clock's flags
+  ---------------------------------------------------------------------------
+  rcount := queue_count(false);
+  wcount := queue_count(true);
+  if newq.valid then
+    if newq.kind = K_WRITE then wcount := wcount + 1; else rcount := rcount + 1; endif;
+  endif;
+  read_waiting := rcount != 0;
+  turn_done := turn_cas >= BURST_LIMIT | turn_long;
+  if write_mode then
+    next_mode := !(rt_elig_q | wcount = 0 | (read_claim_q & turn_done) |
+                   (!wr_hold_q & read_waiting & wcount <= WQ_LOW));
+  else
+    next_mode := !rt_elig_q & wcount != 0 & !(read_claim_q & !turn_done) &
+                 (wr_hold_q | wcount >= WQ_HIGH | !read_waiting);
+  endif;
+  mode_cas := issue_q.cas_valid & issue_q.cas_write = write_mode;
+
+  ---------------------------------------------------------------------------
+  -- New entry: slot, row-hit bit and dependency in its second clock
+  ---------------------------------------------------------------------------
+  if newq.valid then
+    placed := false;
+    alloc_slot := 0;
+    for s: slot_t do
+      if !placed & !e_valid(newq.kind = K_WRITE, s) then alloc_slot := s; placed := true; endif;
+    end;
+    alloc_hit := open[newq.bank] & open_row[newq.bank] = newq.row;
+    if HIT_FROM_COMMAND & issue_q.row_valid & issue_q.row_bank = newq.bank then
+      alloc_hit := !issue_q.row_pre & issue_q.row_row = newq.row;
+    endif;
+    alloc_dep := 0;
+    if newq.kind != K_WRITE then
+      for s: slot_t do
+        if wq[s].valid & wq[s].bank = newq.bank & wq[s].row = newq.row then
+          if !(DEP_MASK_ISSUING & leaving(true, s)) then alloc_dep := s + 1; endif;
+        endif;
+      end;
+    endif;
+  endif;
+
+  ---------------------------------------------------------------------------
+  -- Tables follow the registered choice
+  ---------------------------------------------------------------------------
+  -- Real-time reservations waited through by expired entries
+  for b: bank_t do
+    if rt_end[b] then
+      for s: slot_t do
+        if rq[s].valid & rq[s].bank = b & rq[s].expired & !leaving(false, s) &
+           rq[s].waits < 2 then
+          rq[s].waits := rq[s].waits + 1;
+        endif;
+        if wq[s].valid & wq[s].bank = b & wq[s].expired & !leaving(true, s) &
+           wq[s].waits < 2 then
+          wq[s].waits := wq[s].waits + 1;
         endif;
       end;
     endif;
   end;
 
-  -- Row command updates the bank table and every row-hit bit of the bank
-  if row.valid then
-    if row.cmd = C_ACT then
-      open[row.bank] := true;
-      open_row[row.bank] := row.row;
+  if issue_q.cas_valid then
+    run_done[issue_q.cas_bank] := true;
+    if issue_q.cas_write then
+      undefine wq[issue_q.cas_slot];
+      wq[issue_q.cas_slot].valid := false;
+      for r: slot_t do
+        if rq[r].valid & rq[r].dep = issue_q.cas_slot + 1 then rq[r].dep := 0; endif;
+      end;
     else
-      open[row.bank] := false;
-      undefine open_row[row.bank];
+      undefine rq[issue_q.cas_slot];
+      rq[issue_q.cas_slot].valid := false;
     endif;
-    for s: rslot_t do
-      if rq[s].valid & rq[s].bank = row.bank then
-        rq[s].hit := row.cmd = C_ACT & rq[s].row = row.row;
+  endif;
+
+  if issue_q.row_valid then
+    if issue_q.row_pre then
+      open[issue_q.row_bank] := false;
+      undefine open_row[issue_q.row_bank];
+    else
+      open[issue_q.row_bank] := true;
+      open_row[issue_q.row_bank] := issue_q.row_row;
+      run_done[issue_q.row_bank] := false;
+    endif;
+    for s: slot_t do
+      if rq[s].valid & rq[s].bank = issue_q.row_bank then
+        rq[s].hit := !issue_q.row_pre & rq[s].row = issue_q.row_row;
       endif;
-    end;
-    for s: wslot_t do
-      if wq[s].valid & wq[s].bank = row.bank then
-        wq[s].hit := row.cmd = C_ACT & wq[s].row = row.row;
+      if wq[s].valid & wq[s].bank = issue_q.row_bank then
+        wq[s].hit := !issue_q.row_pre & wq[s].row = issue_q.row_row;
       endif;
     end;
   endif;
 
-  -- Entries age out
-  for s: rslot_t do
-    if rq[s].valid then rq[s].fresh := false; endif;
-  end;
-  for s: wslot_t do
-    if wq[s].valid then wq[s].fresh := false; endif;
-  end;
-  if expire = 1 then
-    for s: rslot_t do
-      if rq[s].valid & !rq[s].expired then rq[s].expired := true; endif;
+  -- Age limits pass in age order
+  if event = E_READ_AGE | event = E_WRITE_AGE then
+    found := false;
+    best := 0;
+    for s: slot_t do
+      e := ent(event = E_WRITE_AGE, s);
+      if e.valid & !e.expired & (!found | e.id < e_id(event = E_WRITE_AGE, best)) then
+        found := true;
+        best := s;
+      endif;
     end;
-  elsif expire = 2 then
-    for s: wslot_t do
-      if wq[s].valid & !wq[s].expired then wq[s].expired := true; endif;
-    end;
+    if found then
+      if event = E_WRITE_AGE then wq[best].expired := true; else rq[best].expired := true; endif;
+    endif;
   endif;
 
-  -- Queue write from map_arb
+  -- Queue write, into the lowest free slot
+  if newq.valid then
+    undefine e;
+    e.valid := true;
+    e.id := newq.id;
+    e.bank := newq.bank;
+    e.row := newq.row;
+    e.rt := newq.kind = K_RT_READ;
+    e.expired := false;
+    e.hit := alloc_hit;
+    e.waits := 0;
+    if newq.kind = K_WRITE then
+      e.dep := 0;
+      e.ghost_dep := 0;
+      wq[alloc_slot] := e;
+    else
+      e.dep := alloc_dep;
+      e.ghost_dep := alloc_ghost;
+      rq[alloc_slot] := e;
+    endif;
+  endif;
+
+  ---------------------------------------------------------------------------
+  -- Registers
+  ---------------------------------------------------------------------------
+  for b: bank_t do
+
+    if granted[b] | !next_holder[b].valid then
+      held_for[b] := 0;
+    elsif held_for[b] < 2 then
+      held_for[b] := held_for[b] + 1;
+    endif;
+    owed[b] := next_owed[b] & exists s: slot_t do
+                 (rq[s].valid & rq[s].bank = b & rq[s].expired) |
+                 (wq[s].valid & wq[s].bank = b & wq[s].expired)
+               end;
+  end;
+  prev_holder := holder;
+  holder := next_holder;
+  rt_req := next_rt;
+  rd_exp := next_rd;
+  wr_exp := next_wr;
+
+  if next_mode != write_mode then
+    turn_cas := 0;
+    turn_long := false;
+  else
+    if mode_cas & !turn_done & turn_cas < BURST_LIMIT then turn_cas := turn_cas + 1; endif;
+    if bound then turn_long := true; endif;
+  endif;
+  write_mode := next_mode;
+  rt_elig_q := rt_elig_i;
+  read_claim_q := rd_expired_i | (wr_expired_i & rd_free_i);
+  wr_hold_q := wr_hold_i | (rd_expired_i & wr_free_i);
+
+  sum_bank := next_sum;
+  cas_rd := next_cas_rd;
+  cas_wr := next_cas_wr;
+  row_rd := next_row_rd;
+  row_wr := next_row_wr;
+
+  undefine issue_q;
+  issue_q.cas_valid := cas_valid;
+  if cas_valid then
+    issue_q.cas_write := cas_write;
+    issue_q.cas_slot := cas_c.slot;
+    issue_q.cas_bank := cas_bank;
+  endif;
+  issue_q.row_valid := row_valid;
+  if row_valid then
+    issue_q.row_pre := !row_new & row_c.pre;
+    issue_q.row_bank := row_bank;
+    issue_q.row_row := row_row;
+  endif;
+
+  -- Request admitted by map_arb
+  undefine next_new;
+  next_new.valid := new_kind != K_NONE;
   if new_kind != K_NONE then
     next_id := next_id + 1;
-    if HIT_FROM_COMMAND then
-      new_hit := open[new_bank] & open_row[new_bank] = new_row;
-    else
-      new_hit := start_hit;
-    endif;
-    e.valid := true;
-    e.id := next_id;
-    e.bank := new_bank;
-    e.row := new_row;
-    e.rt := new_kind = K_RT_READ;
-    e.expired := false;
-    e.hit := new_hit;
-    e.fresh := true;
-    e.ghost_dep := 0;
-    if new_kind = K_WRITE then
-      e.settled := true;
-      e.dep := 0;
-      placed := false;
-      for s: wslot_t do
-        if !placed & !wq[s].valid then wq[s] := e; placed := true; endif;
-      end;
-    else
-      e.settled := false;
-      e.dep := 0;
-      for s: wslot_t do
-        if wq[s].valid & wq[s].bank = new_bank & wq[s].row = new_row then
-          e.ghost_dep := wq[s].id;
-        endif;
-      end;
-      placed := false;
-      for s: rslot_t do
-        if !placed & !rq[s].valid then rq[s] := e; placed := true; endif;
-      end;
-    endif;
+    next_new.kind := new_kind;
+    next_new.bank := new_bank;
+    next_new.row := new_row;
+    next_new.id := next_id;
+    next_new.closed := !open[new_bank] & !(SKIP_TOUCHED & touched(new_bank));
+    next_new.held := holder[new_bank].valid;
+    next_new.need_rd := sum_bank[new_bank].need_rd;
+    next_new.need_wr := sum_bank[new_bank].need_wr;
   endif;
+  newq := next_new;
 
-  -- Direction for the next clock
-  reads_waiting := exists s: rslot_t do rq[s].valid end;
-  rt_eligible := exists s: rslot_t do rq[s].valid & rq[s].rt & rq[s].hit & rq[s].settled &
-                 rq[s].dep = 0 end;
-  write_hold := exists s: wslot_t do
-                  wq[s].valid & (wq[s].expired | urgent(s)) & (!TURN_NEEDS_BANK | may_use_bank(wq[s]))
-                end;
-  expired_read := exists s: rslot_t do
-                    rq[s].valid & rq[s].expired &
-                    (!TURN_NEEDS_BANK | (may_use_bank(rq[s]) & rq[s].settled & rq[s].dep = 0))
-                  end;
-  if TURN_NEEDS_BANK & !expired_read then read_turn := false; endif;
-  writes_blocked := TURN_NEEDS_BANK &
-                    forall s: wslot_t do !wq[s].valid | !may_use_bank(wq[s]) end;
-  wcount := 0;
-  for s: wslot_t do
-    if wq[s].valid then wcount := wcount + 1; endif;
-  end;
-  if rt_eligible | read_turn | wcount = 0 then
-    write_mode := false;
-  elsif write_mode then
-    if expired_read & (burst_count >= BURST_LIMIT | writes_blocked) then
-      write_mode := false;
-      read_turn := true;
-    elsif !write_hold & reads_waiting & wcount < WDEPTH then
-      write_mode := false;
-    endif;
-  elsif wcount = WDEPTH | write_hold | !reads_waiting then
-    write_mode := true;
-    burst_count := 0;
+  if next_id = REQUESTS & queue_count(false) = 0 & queue_count(true) = 0 & !newq.valid then
+    tick := !tick;
   endif;
-
-  -- Register stage 1 and what stage 2 did
-  cas_rd := next_rd;
-  cas_wr := next_wr;
-  row_cand := next_row;
-  for b: bank_t do
-    prev_bank[b] := (cas.valid & cas.bank = b) | (row.valid & row.bank = b);
-    prev_holder[b] := holders[b];
-  end;
-  prev_id[0] := 0;
-  prev_id[1] := 0;
-  if cas.valid then prev_id[0] := cas.id; endif;
-  if row.valid then prev_id[1] := row.id; endif;
-
-  if next_id = REQUESTS & !reads_waiting & wcount = 0 then tick := !tick; endif;
+  guard_facts();
 end;
 end;
 
@@ -578,46 +1116,79 @@ end;
 
 startstate
 begin
-  for s: rslot_t do
+  for s: slot_t do
     undefine rq[s];
     rq[s].valid := false;
-  end;
-  for s: wslot_t do
     undefine wq[s];
     wq[s].valid := false;
   end;
   for b: bank_t do
     open[b] := false;
     undefine open_row[b];
-    undefine cas_rd[b];
-    cas_rd[b].valid := false;
-    undefine cas_wr[b];
-    cas_wr[b].valid := false;
-    undefine row_cand[b];
-    row_cand[b].valid := false;
-    prev_bank[b] := false;
-    prev_holder[b] := 0;
+    clear_cand(cas_rd[b]);
+    clear_cand(cas_wr[b]);
+    clear_cand(row_rd[b]);
+    clear_cand(row_wr[b]);
+    undefine holder[b];
+    holder[b].valid := false;
+    undefine prev_holder[b];
+    prev_holder[b].valid := false;
+    owed[b] := false;
+    run_done[b] := false;
+    sum_bank[b].need_rd := false;
+    sum_bank[b].need_wr := false;
+    sum_bank[b].hit_rd := false;
+    sum_bank[b].hit_wr := false;
+    held_for[b] := 0;
   end;
-  prev_id[0] := 0;
-  prev_id[1] := 0;
-  last_cas_bank := 0;
+  undefine newq;
+  newq.valid := false;
+  undefine issue_q;
+  issue_q.cas_valid := false;
+  issue_q.row_valid := false;
+  undefine rt_req;
+  rt_req.valid := false;
+  undefine rd_exp;
+  rd_exp.valid := false;
+  undefine wr_exp;
+  wr_exp.valid := false;
+  turn_write := false;
   write_mode := false;
-  read_turn := false;
-  burst_count := 0;
+  rt_elig_q := false;
+  read_claim_q := false;
+  wr_hold_q := false;
+  turn_cas := 0;
+  turn_long := false;
   next_id := 0;
   for i: id_t do done[i] := false; end;
   tick := false;
+  guard_facts();
 end;
 
 invariant "row-hit bit matches the bank table"
-  (forall s: rslot_t do
-     !rq[s].valid | rq[s].hit = (open[rq[s].bank] & open_row[rq[s].bank] = rq[s].row) end) &
-  (forall s: wslot_t do
-     !wq[s].valid | wq[s].hit = (open[wq[s].bank] & open_row[wq[s].bank] = wq[s].row) end);
+  forall s: slot_t do
+    (!rq[s].valid | rq[s].hit = (open[rq[s].bank] & open_row[rq[s].bank] = rq[s].row)) &
+    (!wq[s].valid | wq[s].hit = (open[wq[s].bank] & open_row[wq[s].bank] = wq[s].row))
+  end;
 
 invariant "read dependency names the queued write of its line"
-  forall r: rslot_t do
-    !rq[r].valid | !rq[r].settled |
+  forall r: slot_t do
+    !rq[r].valid |
     (rq[r].dep = 0 & (rq[r].ghost_dep = 0 | done[rq[r].ghost_dep])) |
     (rq[r].dep != 0 & wq[rq[r].dep - 1].valid & wq[rq[r].dep - 1].id = rq[r].ghost_dep)
+  end;
+
+invariant "holder is a queued entry of its bank"
+  forall b: bank_t do
+    !holder[b].valid |
+    (e_valid(holder[b].write, holder[b].slot) & e_bank(holder[b].write, holder[b].slot) = b &
+     (!holder[b].rt | rq[holder[b].slot].rt))
+  end;
+
+invariant "one age reservation per rank"
+  !(holder[0].valid & !holder[0].rt & holder[1].valid & !holder[1].rt);
+
+invariant "expired entry waits through at most one real-time reservation"
+  forall s: slot_t do
+    (!rq[s].valid | rq[s].waits <= 1) & (!wq[s].valid | wq[s].waits <= 1)
   end;

@@ -145,14 +145,37 @@ map_arb unit bench.
 ---------
 
 The model has one rank with two banks in two bank groups, two rows per bank,
-two read-queue entries and two write-queue entries. Each row holds one line,
-so a read and a write to the same bank and row collide. One step of the model
-is one controller clock, in which stage 2 chooses from the stage-1 registers,
-the ACT-only candidate of the entry written in the previous clock is offered,
-the tables are updated, stage 1 registers new candidates from the state at the
-start of the clock, and ``pdc_map_arb`` may write one request. The timing
-tracker is free to refuse every CAS or every row command in any clock, and any
-entry may pass its age limit in any clock.
+two read-queue entries and two write-queue entries, and a run of three
+requests. Each row holds one line, so a read and a write to the same bank and
+row collide. One step of the model is one controller clock. In that clock
+stage 2 chooses a CAS and a row command from the stage-1 registers and the
+ACT-only candidate and registers its choice, and the DRAM receives the
+commands. The tables then follow the choice registered in the previous
+clock. Stage 1 registers new candidates from the tables at the start of the
+clock, the bank table grants reservations from the offers registered in the
+previous clock, and the queues register new offers. A request presented by
+``pdc_map_arb`` is held for one clock, in which it is offered as an ACT-only
+candidate, and written into its queue at the end of that clock.
+
+The environment acts in every clock through the inputs listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Choice
+   * - Request
+     - none, a read, a real-time read or a write, to any bank and row, while
+       its queue has room. A write is held back while a write of its line is
+       queued and not leaving, or held for its queue write
+   * - Legality
+     - every CAS legal or none, and every row command legal or none
+   * - Event
+     - at most one of: the oldest unexpired read passes its age limit, the
+       oldest unexpired write passes its age limit, ``TurnClocks`` is reached
+       in a turn claimed by an expired entry
+   * - Pick
+     - which of the stage-2 candidates of equal rank wins
 
 The state is listed below.
 
@@ -162,17 +185,29 @@ The state is listed below.
    * - Table
      - Contents
    * - Queue entries
-     - bank, row, real-time class, age-expired, row-hit bit, written last
-       clock, dependency settled, dependency (write slot), request number
+     - bank, row, real-time class, age-expired, row-hit bit, dependency
+       (write slot), request number
+   * - New request
+     - kind, bank, row, request number, and the closed, held and bank summary
+       flags read in its first clock
    * - Bank table
-     - open row of every bank
+     - open row of every bank, and whether its row-hit run is over
    * - Stage-1 registers
-     - per bank group, a read CAS, a write CAS and a row command candidate
-   * - Stage-2 history
-     - banks commanded and entries issued in the previous clock, bank group of
-       the last CAS, reservation holders of the previous clock
+     - per bank group and queue, a CAS candidate and a row command
+       candidate, each with its slot, class, expiry and command
+   * - Stage-2 register
+     - the CAS and the row command chosen in the previous clock
+   * - Reservations
+     - holder of every bank with its class, queue, slot and dependency, the
+       holder register of the previous clock, the registered real-time and
+       age offers, the turn between expired reads and writes, and the banks
+       owed to an expired entry
+   * - Bank summaries
+     - per bank, whether reads and writes need it and whether either has a hit
+       that can issue, registered from the queues
    * - Direction
-     - write mode, WRITEs since write mode began, expired-read turn
+     - write mode, the registered real-time, read-claim and write-hold flags,
+       CAS of the current turn, and whether ``TurnClocks`` was reached
 
 3.2 Rules modelled
 ------------------
@@ -185,49 +220,57 @@ follows.
 
    * - Rule
      - Model
+   * - Registered choice
+     - The queue valid bits, row-hit bits, bank table, reservations, runs,
+       dependencies, turn counts and queue counts follow the choice one clock
+       after stage 2 makes it.
+   * - Stale candidates
+     - Stage 1 leaves out the banks named by the stage-2 register, and
+       stage 2 drops every candidate whose bank it names. The ACT-only
+       candidate needs its bank closed and not commanded in its first clock,
+       and is dropped under the stage-2 rule in its second.
+   * - Row choice
+     - The winner among the registered row candidates and the ACT-only
+       candidate is dropped for the clock when its bank has a registered CAS
+       candidate of either queue.
    * - Row-hit bits
-     - ACT and PRE update every entry of the bank in their clock, and an entry
-       written in that clock takes its bit from the command.
+     - ACT and PRE update every entry of the bank, and an entry written in
+       that clock takes its bit from the registered command.
    * - Dependency
-     - A read compares the write queue of its first clock and settles at the
-       end of it. A write that issues its WRITE in that clock is left out.
-       The WRITE clears every settled dependency on it.
-   * - Stage-2 kill
-     - A candidate is dropped if its entry issued, or its bank was sent any
-       command, in the previous clock.
-   * - One bank per clock
-     - The row command never goes to the bank of the CAS of the same clock.
-   * - ACT-only candidate
-     - Offered when its bank is closed and was not commanded in the previous
-       clock, under the bank reservation.
-   * - Reservation
-     - Held by the oldest real-time read of the bank, else by its oldest
-       expired entry. Only the holder and the write it depends on may issue
-       ACT, PRE or CAS to the bank. The holder's row command is allowed in
-       either mode.
-   * - Row commands
-     - An entry of the other mode may prepare a bank only when no entry of the
-       current mode is in it, and a PRE waits while an entry of the current
-       mode hits the open row.
+     - A new read compares the write queue at its queue write, leaving out
+       the write whose WRITE is registered. The registered WRITE clears every
+       dependency on it.
+   * - Offers
+     - Each queue offers its oldest expired entry whose bank was not held in
+       the previous clock, and the read queue its oldest real-time read whose
+       bank was not held by a real-time read. Offers are registered and leave
+       out the entry whose CAS is registered.
+   * - Grants
+     - A real-time read is granted a bank that has no holder and is not owed.
+       Otherwise an expired read is granted before an expired write. A rank
+       holds one age reservation, and an expired read and an expired write
+       offered in the same clock take turns. A reservation ends with the
+       holder's CAS.
+   * - Owed bank
+     - When a real-time reservation ends while an expired entry of its bank
+       waits, the bank is owed to that entry. No real-time read is granted it
+       until an age reservation of the bank is granted or no expired entry of
+       the bank is left.
+   * - Reservation gates
+     - Stage 1 reads the holder one clock late. A reserved entry issues no
+       row command, and no CAS once the run is over, which is at once under a
+       real-time holder. The holder and the write it depends on are of the
+       top class, may prepare the bank in either mode, and close an open row
+       once the run is over or no hit of the current mode can issue.
+   * - Other mode
+     - An entry prepares a bank for the other mode only when no entry of the
+       current mode needs that bank, from the bank summaries.
    * - Direction
-     - Write mode starts with a full write queue, an urgent or expired write,
-       or no read waiting. It ends for an eligible real-time read, for an
-       empty write queue, for a waiting read once no write holds it, and for
-       an expired read after ``BURST_LIMIT`` WRITEs.
-
-The model follows the pick as it was before the stage-2 choice was registered
-and before the age reservation was limited to one per rank. The following
-rules of the microarchitecture are not in it, so its result does not cover
-them:
-
-- the registered stage-2 choice, and tables that follow it one clock later;
-- stage 1 leaving out the banks commanded two clocks before;
-- one age reservation per rank, with turns between an expired read and an
-  expired write;
-- the row-hit run (``MinRun`` and ``RunClocks``) and the hits that can issue;
-- merge slots and the slot taken by a write of the top class;
-- the turns claimed by free entries while the other direction has an expired
-  entry, and the ``TurnClocks`` limit.
+     - The mode follows ``pdc_sched_dir`` with watermarks of 2 and 1 writes,
+       from flags registered one clock earlier that count only entries free
+       to use their bank. An expired entry of one direction lets every free
+       entry of the other claim turns, and a claimed turn ends after
+       ``BURST_LIMIT`` CAS or at ``TurnClocks``.
 
 3.3 Checks
 ----------
@@ -241,17 +284,25 @@ The properties are listed below. Each is checked in every clock.
      - Rule
    * - Bank state
      - No CAS to a closed bank or to another row, no ACT to an open bank and
-       no PRE to a closed bank.
+       no PRE to a closed bank, as the DRAM sees them.
    * - Single issue
      - A CAS names an entry that is still in its slot and has not issued.
-   * - Dependency
-     - No READ issues before the WRITE of the line that was queued at its
-       queue write. A settled dependency names that write's slot.
+   * - Order
+     - No READ issues before the WRITE of its line that was queued and not
+       yet issued at its queue write. A dependency names that write's slot.
    * - Row-hit bits
      - Every row-hit bit equals the bank table.
-   * - Reservation
-     - A reservation seen by stage 1 in the previous clock lets no command
-       of another entry into its bank.
+   * - Ownership
+     - A reservation held for three clocks lets no ACT or PRE of another
+       entry into its bank, and a real-time one no CAS either. The write that
+       the holder depends on is exempt. A holder is a queued entry of its
+       bank, and a real-time holder is a real-time read.
+   * - Age reservations
+     - A rank holds at most one age reservation.
+   * - Age bound
+     - No expired entry waits through more than one real-time reservation
+       of its bank. Each entry counts the real-time reservations of its bank
+       that end while it is expired.
    * - Direction
      - A CAS comes from the queue of the current mode.
    * - Progress
@@ -261,26 +312,42 @@ The properties are listed below. Each is checked in every clock.
 3.4 Decisions
 -------------
 
-The reservation holder and the candidate rank use request age across both
-queues, where the RTL uses its age counts. Stage 1 treats every command as
-legal in the next clock, so ``legal_next`` is not modelled, and stage 2 draws
-legality once for all CAS and once for all row commands. A PRE is held back by
-a row hit of the current mode, except for the reservation holder, which
-section 5.2 leaves open. ``BURST_LIMIT`` is 1.
+A reservation granted in clock t is in the holder register from clock t + 1
+and reaches stage 1 in clock t + 2, so the ownership check binds stage 2
+from clock t + 3, as section 5.2 of the microarchitecture states.
+
+The model ranks entries by request number, which is the order that the age
+matrix keeps. Equal stage-2 candidates take turns in the RTL, and in the model
+any of them may win, which covers every order of the round-robin pointer and
+the preference for another bank group. The banks are therefore symmetric, and
+rows are only compared, so the first request of a run goes to bank 0 and row
+0 without loss.
+
+``BURST_LIMIT`` and ``MinRun`` are 1, so a run is over once the bank table
+has seen one CAS since its ACT. Stage 1 reads the run and the bank summaries
+one clock earlier than the RTL, which reads both through per-entry copies.
+Both steer only the choice of row commands and the direction, and the
+summaries for the ACT-only candidate are read as in the RTL. ``RunClocks`` is not modelled,
+because in the model every hit of the current mode that the reservation
+does not stop can issue, so the first CAS ends the run. ``TurnClocks`` may be
+reached in any clock of a claimed turn.
+
+The owed bank renders the rule that an expired entry waiting when a real-time
+reservation ends takes the bank next, in the terms of the reservation
+registers. The age bound counts a real-time reservation against an entry
+when it ends, so an entry that expires during the reservation counts it too.
 
 3.5 Omissions
 -------------
 
 The model leaves out merge READs and merge slots, refresh and the rank block,
 a second rank, urgency raised by a held write lookup (it acts as the urgency
-of a dependent read), the watermark registers (the high watermark is a full
-queue and the low one is empty) and more than three requests in a run. The
-stuttering check finds a pipeline that stops. It does not find a cycle of
-useless commands, because the run with a rumur ``liveness`` property did not
-finish within five minutes. The ACT-only candidate obeys the bank
-reservation, but in this model a registered row candidate always wins over
-it, so removing that rule leaves the state space unchanged and the rule is
-not checked here.
+of a dependent read), ``legal_next`` (stage 1 treats every command as legal
+in the next clock), read FIFO back-pressure and more than three requests in a
+run. With three requests, two expired entries of one bank and two real-time
+reads of it cannot meet, so the age bound is checked for one expired entry
+per bank (section 4.4). The stuttering check finds a pipeline that stops. It
+does not find a cycle of useless commands.
 
 4. Findings
 ===========
@@ -288,10 +355,12 @@ not checked here.
 4.1 Results
 -----------
 
-The results of the last ``make model`` run are listed below. Each verifier
-ran on two threads of a shared eight-core machine under a load average of
-about 9 to 14, so the times are longer than on an idle machine. The same run
-found every counterexample of section 4.2.
+The results are listed below. Each verifier ran on two threads of a shared
+eight-core machine under a load average of about 11 to 14, so the times are
+longer than on an idle machine. The hazard model has not changed since the
+run of its row, and it was not run again with the pick model. The pick model
+was run on its own with the flags of ``make model``, and each switch of its
+rows in section 4.2 was cleared in a run of its own.
 
 .. list-table::
    :header-rows: 1
@@ -307,9 +376,9 @@ found every counterexample of section 4.2.
      - 126 s
      - no error
    * - ``pdc_pick``
-     - 261,685
-     - 3,979,308
-     - 86 s
+     - 1,903,163
+     - 7,625,397
+     - 298 s
      - no error
 
 4.2 Counterexamples
@@ -317,47 +386,55 @@ found every counterexample of section 4.2.
 
 Every switch at the top of a model that is listed below guards one rule.
 ``make model`` clears each switch in turn and requires a counterexample, so
-each row is also a check that the model can see the fault. Rows 5 and 6 were
-found in the direction rules as first written, and their fixes are in the
-pick model. Clearing ``TURN_NEEDS_BANK`` replays row 5 only, because row 6
-was found after the first half of that fix.
+each row is also a check that the model can see the fault. The case column
+names the test case of section 4.3 that the counterexample follows. Cases 5
+and 6 were found by the earlier pick model, in the direction rules as first
+written, and are kept as test cases. The pick model now reaches case 12 first
+when ``TURN_NEEDS_BANK`` is cleared. Each pick switch gave its
+counterexample within 140 s.
 
 .. list-table::
    :header-rows: 1
 
-   * - No.
-     - Switch cleared
+   * - Switch cleared
      - Property broken
-   * - 1
-     - ``WRITE_HOLD`` (hazard)
+     - Case
+   * - ``WRITE_HOLD`` (hazard)
      - one write per line
-   * - 2
-     - ``IN_SPLIT_COMPARE`` (hazard)
+     - 1
+   * - ``IN_SPLIT_COMPARE`` (hazard)
      - one write per line
-   * - 3
-     - ``READ_DEPENDS`` (hazard)
+     - 2
+   * - ``READ_DEPENDS`` (hazard)
      - read data
-   * - 4
-     - ``KILL_STALE`` (pick)
-     - bank state (ACT to an open bank)
-   * - 5
-     - ``TURN_NEEDS_BANK`` (pick), first case
-     - progress
-   * - 6
-     - ``TURN_NEEDS_BANK`` (pick), second case
-     - progress
-   * - 7
-     - ``HIT_FROM_COMMAND`` (pick)
-     - row-hit bits
-   * - 8
-     - ``DEP_MASK_ISSUING`` (pick)
-     - dependency
-   * - 9
-     - ``RETRY_LOOKS_UP`` (hazard)
+     - 3
+   * - ``RETRY_LOOKS_UP`` (hazard)
      - park order, which the search reaches before one write per line
-   * - 10
-     - ``PARK_ORDER`` (hazard)
+     - 9
+   * - ``PARK_ORDER`` (hazard)
      - park order
+     - 10
+   * - ``KILL_STALE`` (pick)
+     - bank state (ACT to an open bank)
+     - 4
+   * - ``SKIP_TOUCHED`` (pick)
+     - bank state (ACT to an open bank)
+     - 11
+   * - ``HIT_FROM_COMMAND`` (pick)
+     - row-hit bits
+     - 7
+   * - ``DEP_MASK_ISSUING`` (pick)
+     - order (the dependency names a freed slot)
+     - 8
+   * - ``TURN_NEEDS_BANK`` (pick)
+     - progress
+     - 12
+   * - ``ONE_AGE_PER_RANK`` (pick)
+     - age reservations
+     - 13
+   * - ``AGE_AFTER_RT`` (pick)
+     - age bound
+     - 14
 
 4.3 Test cases
 --------------
@@ -379,10 +456,11 @@ another bank or row is named.
    address differing only above the build's capacity.
 3. Port 0 writes L and receives B. Port 1 then reads L. The read must return
    the new data, so its READ must follow the WRITE.
-4. A read of closed bank B is written in clock k - 1. In clock k its ACT-only
-   candidate opens B, and stage 1 in the same clock registers an ACT for the
-   same entry from the state at the start of the clock. Without the kill rule
-   that candidate issues a second ACT to the open bank in clock k + 1.
+4. Reads E1 and E2 of closed bank B are presented in consecutive clocks, and
+   the timing tracker refuses the row command of the clock after E1. In clock
+   k the ACT-only candidate of E2 opens B, while stage 1 registers an ACT for
+   E1 from the state at the start of clock k. Without the kill rule that
+   candidate issues a second ACT to the open bank in clock k + 1.
 5. Reads E1 and E2 and then write E3, all to L, are queued. All three pass
    their age limit. E1 reserves B, E3 holds write mode, and no WRITE can issue
    while E1 holds the bank, so write mode never ends. The fix lets only
@@ -396,11 +474,16 @@ another bank or row is named.
    dependency.
 7. A PRE to B issues in clock k while a read of the old row of B is written
    into the queue. The new entry must take row-hit 0 from the PRE, not 1 from
-   the bank table, or its READ issues to a closed bank.
-8. A read of L is written in clock k while the write of L is queued. The WRITE
-   issues in clock k + 1, the clock in which the read's dependency settles. If
-   the settle ignores the issuing WRITE, the read waits for a slot that has
-   been freed, and hangs or waits on an unrelated write.
+   the bank table, or its READ issues to a closed bank. The pick model reaches
+   the ACT form first. A read of R opens closed bank B with its ACT-only
+   candidate, and a second read of R is written into its queue in the next
+   clock, while the ACT is in the stage-2 register. The new entry must take
+   row-hit 1 from the ACT.
+8. A read of L is presented in the clock in which stage 2 chooses the WRITE
+   of L. In the next clock the read is written into its queue while that
+   WRITE is in the stage-2 register, and the write's entry leaves at the end
+   of that clock. If the read's dependency takes the leaving write, it names a
+   freed slot, and the read hangs or waits on an unrelated write.
 9. Port 0 writes L (full) and it is queued. Port 0 and port 1 then both write
    L. The lookup of port 0 hits and parks it because port 1 waits, and the
    lookup of port 1 hits and holds. The WRITE of the queued line releases
@@ -418,3 +501,42 @@ another bank or row is named.
     bench replays this case with one port rewriting L without pause and
     requires the single write of the other port to be answered before three
     rewrites.
+11. A read of closed bank B opens it with its ACT-only candidate in clock k.
+    The bank table takes the ACT from the stage-2 register at the end of
+    clock k + 1, so stage 1 in that clock still sees B closed and registers
+    an ACT for the same read. Without stage 1 leaving out the bank commanded
+    in clock k, that ACT issues to the open bank in clock k + 2, because
+    stage 2 drops only the banks commanded in clock k + 1.
+12. A write W of L, a real-time read T of another row of B and a read E of
+    L, which depends on W, are queued. W and then E pass their age limits,
+    and W holds the age reservation of B, which T may not take. If T counts
+    as eligible while it cannot use B, it ends write mode and keeps it from
+    starting, so W never issues and E waits on W for ever. Only a real-time
+    read free to use its bank ends write mode.
+13. An expired read of bank 0 and an expired write of bank 1 are offered in
+    the same clock. Only one age reservation of the rank is granted, and the
+    other entry is offered again once that reservation has ended.
+14. A read E of L passes its age limit while a real-time read T1 of L is
+    queued. T1 reserves B and issues, and E waits through that reservation. A
+    second real-time read T2 of L is queued before E is granted B. If T2 may
+    take B first, or take it from E's age reservation, E waits through a
+    second real-time reservation. With the owed bank, E is granted B once
+    T1's reservation ends, and T2 waits for E's READ.
+15. A read E1 of row R and a write E2 of row R' of bank B are queued, then a
+    real-time read T1 of R. E1 and E2 pass their age limits while T1 holds
+    B. When T1's reservation ends, the bank is owed, E1 is granted it and
+    issues, and the owed bank is cleared by that grant. A second real-time
+    read T2 of R is then granted B ahead of E2, which waits through a second
+    real-time reservation (section 4.4).
+
+4.4 Two expired entries of one bank
+-----------------------------------
+
+With three requests, two expired entries of one bank and two real-time reads
+of it cannot meet. The pick model was therefore also run with four requests,
+all to bank 0 (``REQUESTS`` 4 and ``ONE_BANK`` set), outside ``make model``.
+That run stops at the age bound with case 15 after 542,264 states and 83 s.
+The owed bank, as modelled, serves one expired entry after a real-time
+reservation, and a second expired entry of the same bank can wait through the
+next one. The rule as stated therefore bounds the wait behind real-time
+reservations for one expired entry per bank only.

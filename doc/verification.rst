@@ -480,7 +480,9 @@ be written at step 3.
      - stopped by hand after 44 minutes, still on step 125
    * - abc pdr, unbounded, outside ``make formal``
      - abc pdr
-     - stopped by hand after 11 minutes at frame 34 without a result
+     - stopped by hand after 11 minutes at frame 34 without a result. A
+       second run, under a load of about 14, was stopped after 16 minutes at
+       frame 44 without a result
    * - ``make formal-sched-sim``
      - Verilator
      - passed for all eight entries. The longest wait was 81 clocks
@@ -489,14 +491,22 @@ be written at step 3.
      - Verilator
      - longest wait 104 clocks. With the fairness window cut to 1 clock
        (two seeds) it was 66 clocks
+   * - The same testbench with the fairness window at 1 clock,
+       ``WRITE_BURST_LIMIT`` 2 and ``TURN_CLOCKS`` 4, 300,000 clocks for each
+       entry on three seeds, outside ``make formal``
+     - Verilator
+     - longest wait 147 clocks
 
 The age bound is therefore proved only for an entry written at step 3,
 before any queue has filled. The proof of an entry written after a fill,
-drain and read turn needs step 134, and neither engine finished step 125. An unbounded proof was not found. k-induction was not tried,
-because its induction step would need invariants on the bank table, the
-reservations, the age matrix and the direction state, which have not been
-written. Real-time reads were not added to the harness, because the proof
-does not finish without them.
+drain and read turn needs step 134, and neither engine finished step 125.
+An unbounded proof was not found. Smaller turn limits do not make the check
+shallower, because the waits they give are longer, not shorter, and the
+row-run limits (``MinRun`` and ``RunClocks``) are constants of the RTL. k-induction was not tried, because an age bound of 120
+clocks is not inductive at any depth below 120 without invariants on the bank
+table, the reservations, the age matrix, the row runs and the direction
+state, which have not been written. Real-time reads were not added to the
+harness, because the proof does not finish without them.
 
 5. Protocol models
 ==================

@@ -199,11 +199,6 @@ begin
   if write then return wq[s].bank; else return rq[s].bank; endif;
 end;
 
-function e_expired(write: boolean; s: slot_t): boolean;
-begin
-  if write then return wq[s].expired; else return rq[s].expired; endif;
-end;
-
 function e_id(write: boolean; s: slot_t): id_t;
 begin
   if write then return wq[s].id; else return rq[s].id; endif;

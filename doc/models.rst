@@ -332,6 +332,10 @@ because in the model every hit of the current mode that the reservation
 does not stop can issue, so the first CAS ends the run. ``TurnClocks`` may be
 reached in any clock of a claimed turn.
 
+The stage-1 results and a few facts that the rule guard reads are kept in
+the state, where they are found once per state instead of once per rule.
+They are functions of the rest of the state, so they add no states.
+
 The owed bank renders the rule that an expired entry waiting when a real-time
 reservation ends takes the bank next, in the terms of the reservation
 registers. The age bound counts a real-time reservation against an entry
@@ -359,8 +363,10 @@ The results are listed below. Each verifier ran on two threads of a shared
 eight-core machine under a load average of about 11 to 14, so the times are
 longer than on an idle machine. The hazard model has not changed since the
 run of its row, and it was not run again with the pick model. The pick model
-was run on its own with the flags of ``make model``, and each switch of its
-rows in section 4.2 was cleared in a run of its own.
+was run on its own with ``make model-pdc_pick`` and with the same flags by
+hand, three times in all, and each switch of its rows in section 4.2 was
+cleared in a run of its own. Its time is at the five-minute limit of a model
+on this machine, so the model cannot grow without a cut elsewhere.
 
 .. list-table::
    :header-rows: 1
@@ -378,7 +384,7 @@ rows in section 4.2 was cleared in a run of its own.
    * - ``pdc_pick``
      - 1,903,163
      - 7,625,397
-     - 298 s
+     - 298 to 309 s
      - no error
 
 4.2 Counterexamples
@@ -432,6 +438,9 @@ counterexample within 140 s.
    * - ``ONE_AGE_PER_RANK`` (pick)
      - age reservations
      - 13
+   * - ``RESERVED_WAITS`` (pick)
+     - ownership (row command to a reserved bank)
+     - 16
    * - ``AGE_AFTER_RT`` (pick)
      - age bound
      - 14
@@ -528,6 +537,10 @@ another bank or row is named.
     issues, and the owed bank is cleared by that grant. A second real-time
     read T2 of R is then granted B ahead of E2, which waits through a second
     real-time reservation (section 4.4).
+16. A read E of row R of bank B passes its age limit and is granted B, and a
+    write of another row of B is queued. If a reserved entry may still issue
+    row commands, the write's PRE goes to B while E holds it and closes the
+    row that E waits for.
 
 4.4 Two expired entries of one bank
 -----------------------------------
@@ -540,3 +553,8 @@ The owed bank, as modelled, serves one expired entry after a real-time
 reservation, and a second expired entry of the same bank can wait through the
 next one. The rule as stated therefore bounds the wait behind real-time
 reservations for one expired entry per bank only.
+
+A variant that keeps the bank owed while any expired entry of it that has
+waited through a real-time reservation is left was run in the same way. It
+found no error and no stuttering state in 1,749,769 states and 303 s. The
+shipped model follows the rule as stated, not this variant.

@@ -501,12 +501,13 @@ The age bound is therefore proved only for an entry written at step 3,
 before any queue has filled. The proof of an entry written after a fill,
 drain and read turn needs step 134, and neither engine finished step 125.
 An unbounded proof was not found. Smaller turn limits do not make the check
-shallower, because the waits they give are longer, not shorter, and the
-row-run limits (``MinRun`` and ``RunClocks``) are constants of the RTL. k-induction was not tried, because an age bound of 120
-clocks is not inductive at any depth below 120 without invariants on the bank
-table, the reservations, the age matrix, the row runs and the direction
-state, which have not been written. Real-time reads were not added to the
-harness, because the proof does not finish without them.
+shallower, because the longest wait measured with them is longer (147
+clocks), and the row-run limits (``MinRun`` and ``RunClocks``) are constants
+of the RTL. k-induction was not tried, because a bound of 120 clocks is not
+inductive at any depth below 120 without invariants on the bank table, the
+reservations, the age matrix, the row runs and the direction state, which
+have not been written. Real-time reads were not added to the harness,
+because the proof does not finish even without them.
 
 5. Protocol models
 ==================

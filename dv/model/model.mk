@@ -20,7 +20,7 @@ MODEL_FLAGS_pdc_pick   := --pack-state off
 # Switches cleared one at a time; each must give a counterexample
 REPLAY_pdc_hazard := WRITE_HOLD IN_SPLIT_COMPARE READ_DEPENDS RETRY_LOOKS_UP PARK_ORDER
 REPLAY_pdc_pick   := KILL_STALE SKIP_TOUCHED HIT_FROM_COMMAND DEP_MASK_ISSUING TURN_NEEDS_BANK \
-                     ONE_AGE_PER_RANK AGE_AFTER_RT
+                     ONE_AGE_PER_RANK RESERVED_WAITS AGE_AFTER_RT
 
 .PHONY: model model-pdc_hazard model-pdc_pick model-replay
 model: model-pdc_hazard model-pdc_pick model-replay

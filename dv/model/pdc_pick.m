@@ -24,6 +24,7 @@ const
   DEP_MASK_ISSUING: true;   -- a new read ignores the write whose WRITE is registered
   TURN_NEEDS_BANK:  true;   -- only entries free to use their bank steer the direction
   ONE_AGE_PER_RANK: true;   -- a rank holds at most one age reservation
+  RESERVED_WAITS:   true;   -- a reserved entry issues no row command
   AGE_AFTER_RT:     true;   -- a real-time read does not take a bank from an age holder,
                             -- and an expired entry takes the bank after a real-time holder
 
@@ -285,7 +286,7 @@ begin
       endif;
       if write_mode then hits := sum_bank[b].hit_wr; else hits := sum_bank[b].hit_rd; endif;
       pre_ok := (v[s].priv & run_over(b)) | !hits;
-      v[s].row := !q[s].hit & !v[s].resv & mode_ok & (!open[b] | pre_ok);
+      v[s].row := !q[s].hit & !(RESERVED_WAITS & v[s].resv) & mode_ok & (!open[b] | pre_ok);
       if v[s].resv & run_over(b) then v[s].cas := false; endif;
       if SKIP_TOUCHED & touched(b) then
         v[s].cas := false;

@@ -365,7 +365,8 @@ longer than on an idle machine. The hazard model has not changed since the
 run of its row, and it was not run again with the pick model. The pick model
 was run on its own with ``make model-pdc_pick`` and with the same flags by
 hand, three times in all, and each switch of its rows in section 4.2 was
-cleared in a run of its own. Its time is at the five-minute limit of a model
+cleared by hand in a run of its own with the same flags. ``make model`` and
+``make model-replay`` were not run as a whole. Its time is at the five-minute limit of a model
 on this machine, so the model cannot grow without a cut elsewhere.
 
 .. list-table::

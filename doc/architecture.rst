@@ -209,12 +209,14 @@ A READ chosen in clock k pushes its tag into the in-flight FIFO of
 three entries are free, so the READs chosen before it falls still fit when the
 push comes one clock later.
 
-The PHY returns each burst as two beats, each beat with both phases valid,
-in READ order and possibly with idle clocks between beats. A beat is passed on
-in the clock in which it is on the DFI, with the head tag and its beat index,
-and no capture register sits in between. The tag is popped with beat 1. A beat
-with no tag in the FIFO is discarded, and ``unexpected_rd_o`` pulses in the
-next clock.
+The PHY returns each burst as two beats, each beat with both phases valid, in
+READ order and possibly with idle clocks between beats. A beat is passed on in
+the clock in which it is on the DFI, with the head tag and its beat index, and
+no capture register sits in between. The head tag is held in a register in
+front of the FIFO and is reloaded from the FIFO or the push when it is popped,
+so the tag that steers a beat is driven by a flop. The tag is popped with
+beat 1. A beat with no tag in the FIFO is discarded, and ``unexpected_rd_o``
+pulses in the next clock.
 
 With read DBI off, the datapath routes the beat to its port in the same clock
 (``rbuf_wr_*``) and the port loads it into its R register. With read DBI on,
@@ -314,7 +316,11 @@ Every R output is driven from the R register. The arrival bit of a beat comes
 from the DFI read-valid input late in the clock. The sequencer therefore
 computes its events and next state for both values of the bit and selects with
 the bit at the end, and the record table uses the events only to gate slot
-masks that are decoded early. A beat that finds the queue empty is loaded into the R register in its
+masks that are decoded early. The slot that holds the beats of the current
+visit is registered with the visit, so the buffer probe and the match against
+an arriving beat need no record lookup. The table reads the held record and
+the arriving record side by side, and the sequencer's active bit picks between
+them. A beat that finds the queue empty is loaded into the R register in its
 arrival clock. A beat read from the buffer is loaded one clock after the read,
 so a visit served from the buffer still streams one beat per clock.
 

@@ -191,11 +191,13 @@ module pdc_axi_port_rd
   rd_visit_t                  cand_visit;
   logic                       cand_has_next;
   logic      [  SlotBits-1:0] cand_link;
+  logic      [  SlotBits-1:0] cand_source;
   logic      [  SlotBits-1:0] succ_slot;
   rd_visit_t                  succ_visit;
   logic                       succ_started;
   logic                       succ_has_next;
   logic      [  SlotBits-1:0] succ_link;
+  logic      [  SlotBits-1:0] succ_source;
   logic      [  SlotBits-1:0] probe_slot;
   logic      [  BeatBits-1:0] probe_beat;
   logic                       probe_arrived;
@@ -210,9 +212,8 @@ module pdc_axi_port_rd
   logic                       cur_valid;
   logic                       active;
   logic                       has_succ;
-  logic      [  SlotBits-1:0] cur_slot;
+  logic      [  SlotBits-1:0] held_slot;
   logic                       cur_alias;
-  logic      [  SlotBits-1:0] cur_source;
   logic      [  ID_WIDTH-1:0] cur_id;
   logic      [StampWidth-1:0] cur_stamp;
 
@@ -246,11 +247,13 @@ module pdc_axi_port_rd
       .cand_visit_o     (cand_visit),
       .cand_has_next_o  (cand_has_next),
       .cand_link_o      (cand_link),
+      .cand_source_o    (cand_source),
       .succ_slot_i      (succ_slot),
       .succ_visit_o     (succ_visit),
       .succ_started_o   (succ_started),
       .succ_has_next_o  (succ_has_next),
       .succ_link_o      (succ_link),
+      .succ_source_o    (succ_source),
       .probe_slot_i     (probe_slot),
       .probe_beat_i     (probe_beat),
       .probe_arrived_o  (probe_arrived),
@@ -259,12 +262,11 @@ module pdc_axi_port_rd
       .succ_take_i      (succ_take),
       .arrive_take_i    (arrive_take),
       .finish_i         (finish),
-      .cur_slot_i       (cur_slot),
+      .held_slot_i      (held_slot),
       .cur_valid_i      (cur_valid),
       .active_i         (active),
       .has_succ_i       (has_succ),
       .cur_alias_i      (cur_alias),
-      .cur_source_o     (cur_source),
       .cur_id_o         (cur_id),
       .cur_stamp_o      (cur_stamp),
       .release_o        (slot_release),
@@ -299,11 +301,13 @@ module pdc_axi_port_rd
       .cand_visit_i     (cand_visit),
       .cand_has_next_i  (cand_has_next),
       .cand_link_i      (cand_link),
+      .cand_source_i    (cand_source),
       .succ_slot_o      (succ_slot),
       .succ_visit_i     (succ_visit),
       .succ_started_i   (succ_started),
       .succ_has_next_i  (succ_has_next),
       .succ_link_i      (succ_link),
+      .succ_source_i    (succ_source),
       .probe_slot_o     (probe_slot),
       .probe_beat_o     (probe_beat),
       .probe_arrived_i  (probe_arrived),
@@ -319,9 +323,8 @@ module pdc_axi_port_rd
       .cur_valid_o      (cur_valid),
       .active_o         (active),
       .has_succ_o       (has_succ),
-      .cur_slot_o       (cur_slot),
+      .held_slot_o      (held_slot),
       .cur_alias_o      (cur_alias),
-      .cur_source_i     (cur_source),
       .out_empty_i      (out_empty),
       .out_room_i       (out_room),
       .emit_o           (emit),

@@ -30,11 +30,13 @@ module pdc_axi_port_rd_seq
     input  rd_visit_t                cand_visit_i,
     input  logic                     cand_has_next_i,
     input  logic      [SlotBits-1:0] cand_link_i,
+    input  logic      [SlotBits-1:0] cand_source_i,
     output logic      [SlotBits-1:0] succ_slot_o,
     input  rd_visit_t                succ_visit_i,
     input  logic                     succ_started_i,
     input  logic                     succ_has_next_i,
     input  logic      [SlotBits-1:0] succ_link_i,
+    input  logic      [SlotBits-1:0] succ_source_i,
     output logic      [SlotBits-1:0] probe_slot_o,
     output logic      [BeatBits-1:0] probe_beat_o,
     input  logic                     probe_arrived_i,
@@ -52,8 +54,7 @@ module pdc_axi_port_rd_seq
     output logic                cur_valid_o,
     output logic                active_o,
     output logic                has_succ_o,
-    output logic [SlotBits-1:0] cur_slot_o,
-    input  logic [SlotBits-1:0] cur_source_i,
+    output logic [SlotBits-1:0] held_slot_o,
     output logic                cur_alias_o,
 
     // Beats to the R output stage
@@ -86,12 +87,14 @@ module pdc_axi_port_rd_seq
   logic                     need_q;
   logic                     has_succ_q;
   logic      [SlotBits-1:0] succ_q;
+  logic      [SlotBits-1:0] data_slot_q;
 
   logic      [SlotBits-1:0] cur_slot;
   rd_visit_t                cur;
   logic                     cur_need;
   beat_t                    cur_beat;
-  logic      [SlotBits-1:0] data_slot;
+  beat_t                    held_beat;
+  logic      [SlotBits-1:0] cur_data_slot;
 
   always_comb begin
     if (active_q) begin
@@ -107,8 +110,13 @@ module pdc_axi_port_rd_seq
     end
   end
 
-  assign cur_beat  = cur.offset[LineOffsetWidth-1:LaneBits];
-  assign data_slot = cur.alias_visit ? cur_source_i : cur_slot;
+  // The slot that holds the beats of the visit is registered with the visit
+  // (the first visit's slot for an alias visit). A visit that starts on its
+  // arrival needs neither the buffer nor an alias source, so the buffer probe
+  // and the match against the arriving beat come from registers only.
+  assign cur_beat      = cur.offset[LineOffsetWidth-1:LaneBits];
+  assign held_beat     = visit_q.offset[LineOffsetWidth-1:LaneBits];
+  assign cur_data_slot = active_q ? data_slot_q : arrive_slot_i;
 
   // ===========================================================================
   // Terms that do not depend on the arrival
@@ -126,8 +134,9 @@ module pdc_axi_port_rd_seq
   logic                            tail_is_arrival;
   logic                            tail_is_cur;
 
-  assign arrive_match = (arrive_slot_i == data_slot) && (beat_t'(arrive_beat_i) == cur_beat);
-  assign same_bank = arrive_beat_i[0] == cur_beat[0];
+  assign arrive_match = !active_q ||
+      ((arrive_slot_i == data_slot_q) && (beat_t'(arrive_beat_i) == held_beat));
+  assign same_bank = arrive_beat_i[0] == held_beat[0];
   assign succ_match   = (arrive_slot_i == succ_q) &&
       (succ_visit_i.offset[LineOffsetWidth-1:LaneBits] == beat_t'(arrive_beat_i));
   assign beat_end = cur.count == '0;
@@ -168,6 +177,7 @@ module pdc_axi_port_rd_seq
   logic                     active_by_arrival     [2];
   logic      [SlotBits-1:0] slot_by_arrival       [2];
   rd_visit_t                visit_by_arrival      [2];
+  logic      [SlotBits-1:0] data_slot_by_arrival  [2];
   logic                     need_by_arrival       [2];
   logic                     has_succ_by_arrival   [2];
   logic      [SlotBits-1:0] succ_by_arrival       [2];
@@ -193,7 +203,7 @@ module pdc_axi_port_rd_seq
     assign step_cur_valid = active_q || step_start;
     assign step_bypass_now = Arrive && step_cur_valid && cur_need && !cur.fixed && out_empty_i &&
         arrive_match;
-    assign step_ram_read = step_cur_valid && cur_need && !cur.fixed && probe_arrived_i &&
+    assign step_ram_read = active_q && need_q && !visit_q.fixed && probe_arrived_i &&
         !(Arrive && same_bank) && out_room_i;
     assign step_emit = step_ram_read || step_bypass_now ||
         (step_cur_valid && out_room_i && (cur.fixed || !cur_need));
@@ -214,37 +224,43 @@ module pdc_axi_port_rd_seq
         step_arrive_take ? tail_is_arrival : tail_is_cur;
 
     always_comb begin
-      active_by_arrival[arrival] = active_q;
-      slot_by_arrival[arrival]   = slot_q;
-      visit_by_arrival[arrival]  = visit_q;
-      need_by_arrival[arrival]   = need_q;
+      active_by_arrival[arrival]    = active_q;
+      slot_by_arrival[arrival]      = slot_q;
+      visit_by_arrival[arrival]     = visit_q;
+      need_by_arrival[arrival]      = need_q;
+      data_slot_by_arrival[arrival] = data_slot_q;
       if (step_cand_take) begin
-        active_by_arrival[arrival] = 1'b1;
-        slot_by_arrival[arrival]   = cand_slot_i;
-        visit_by_arrival[arrival]  = cand_visit_i;
-        need_by_arrival[arrival]   = 1'b1;
+        active_by_arrival[arrival]    = 1'b1;
+        slot_by_arrival[arrival]      = cand_slot_i;
+        visit_by_arrival[arrival]     = cand_visit_i;
+        need_by_arrival[arrival]      = 1'b1;
+        data_slot_by_arrival[arrival] = cand_visit_i.alias_visit ? cand_source_i : cand_slot_i;
       end else if (step_succ_take) begin
-        active_by_arrival[arrival] = 1'b1;
-        slot_by_arrival[arrival]   = succ_q;
-        visit_by_arrival[arrival]  = succ_visit_i;
-        need_by_arrival[arrival]   = 1'b1;
+        active_by_arrival[arrival]    = 1'b1;
+        slot_by_arrival[arrival]      = succ_q;
+        visit_by_arrival[arrival]     = succ_visit_i;
+        need_by_arrival[arrival]      = 1'b1;
+        data_slot_by_arrival[arrival] = succ_visit_i.alias_visit ? succ_source_i : succ_q;
       end else if (step_arrive_take) begin
-        active_by_arrival[arrival] = 1'b1;
-        slot_by_arrival[arrival]   = arrive_slot_i;
-        visit_by_arrival[arrival]  = arrive_visit_i;
-        need_by_arrival[arrival]   = 1'b1;
+        active_by_arrival[arrival]    = 1'b1;
+        slot_by_arrival[arrival]      = arrive_slot_i;
+        visit_by_arrival[arrival]     = arrive_visit_i;
+        need_by_arrival[arrival]      = 1'b1;
+        data_slot_by_arrival[arrival] = arrive_slot_i;
       end else if (step_finish) begin
         active_by_arrival[arrival] = 1'b0;
       end else if (step_emit) begin
-        active_by_arrival[arrival] = 1'b1;
-        slot_by_arrival[arrival]   = cur_slot;
-        visit_by_arrival[arrival]  = advanced;
-        need_by_arrival[arrival]   = next_need;
+        active_by_arrival[arrival]    = 1'b1;
+        slot_by_arrival[arrival]      = cur_slot;
+        visit_by_arrival[arrival]     = advanced;
+        need_by_arrival[arrival]      = next_need;
+        data_slot_by_arrival[arrival] = cur_data_slot;
       end else if (step_start) begin
-        active_by_arrival[arrival] = 1'b1;
-        slot_by_arrival[arrival]   = cur_slot;
-        visit_by_arrival[arrival]  = cur;
-        need_by_arrival[arrival]   = 1'b1;
+        active_by_arrival[arrival]    = 1'b1;
+        slot_by_arrival[arrival]      = cur_slot;
+        visit_by_arrival[arrival]     = cur;
+        need_by_arrival[arrival]      = 1'b1;
+        data_slot_by_arrival[arrival] = cur_data_slot;
       end
     end
 
@@ -281,19 +297,21 @@ module pdc_axi_port_rd_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q   <= 1'b0;
-      slot_q     <= '0;
-      visit_q    <= '0;
-      need_q     <= 1'b0;
-      has_succ_q <= 1'b0;
-      succ_q     <= '0;
+      active_q    <= 1'b0;
+      slot_q      <= '0;
+      visit_q     <= '0;
+      need_q      <= 1'b0;
+      has_succ_q  <= 1'b0;
+      succ_q      <= '0;
+      data_slot_q <= '0;
     end else begin
-      active_q   <= active_by_arrival[arrive_i];
-      slot_q     <= slot_by_arrival[arrive_i];
-      visit_q    <= visit_by_arrival[arrive_i];
-      need_q     <= need_by_arrival[arrive_i];
-      has_succ_q <= has_succ_by_arrival[arrive_i];
-      succ_q     <= succ_by_arrival[arrive_i];
+      active_q    <= active_by_arrival[arrive_i];
+      slot_q      <= slot_by_arrival[arrive_i];
+      visit_q     <= visit_by_arrival[arrive_i];
+      need_q      <= need_by_arrival[arrive_i];
+      has_succ_q  <= has_succ_by_arrival[arrive_i];
+      succ_q      <= succ_by_arrival[arrive_i];
+      data_slot_q <= data_slot_by_arrival[arrive_i];
     end
   end
 
@@ -322,8 +340,8 @@ module pdc_axi_port_rd_seq
   assign arrive_take   = arrive_take_by_arrival[arrive_i];
 
   assign succ_slot_o   = succ_q;
-  assign probe_slot_o  = data_slot;
-  assign probe_beat_o  = BeatBits'(cur_beat);
+  assign probe_slot_o  = data_slot_q;
+  assign probe_beat_o  = BeatBits'(held_beat);
 
   assign start_o       = start;
   assign cand_take_o   = cand_take;
@@ -333,7 +351,7 @@ module pdc_axi_port_rd_seq
   assign cur_valid_o   = cur_valid;
   assign active_o      = active_q;
   assign has_succ_o    = has_succ_q;
-  assign cur_slot_o    = cur_slot;
+  assign held_slot_o   = slot_q;
   assign cur_alias_o   = cur.alias_visit;
 
   assign emit_o        = emit;

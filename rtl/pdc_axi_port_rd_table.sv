@@ -39,6 +39,7 @@ module pdc_axi_port_rd_table
     output rd_visit_t                cand_visit_o,
     output logic                     cand_has_next_o,
     output logic      [SlotBits-1:0] cand_link_o,
+    output logic      [SlotBits-1:0] cand_source_o,
 
     // Successor of the visit held by the sequencer
     input  logic      [SlotBits-1:0] succ_slot_i,
@@ -46,6 +47,7 @@ module pdc_axi_port_rd_table
     output logic                     succ_started_o,
     output logic                     succ_has_next_o,
     output logic      [SlotBits-1:0] succ_link_o,
+    output logic      [SlotBits-1:0] succ_source_o,
 
     // Beat probe of the current visit
     input  logic [SlotBits-1:0] probe_slot_i,
@@ -58,14 +60,13 @@ module pdc_axi_port_rd_table
     input logic                succ_take_i,
     input logic                arrive_take_i,
     input logic                finish_i,
-    input logic [SlotBits-1:0] cur_slot_i,
+    input logic [SlotBits-1:0] held_slot_i,
     input logic                cur_valid_i,
     input logic                active_i,
     input logic                has_succ_i,
     input logic                cur_alias_i,
 
     // Owner of the current visit
-    output logic [  SlotBits-1:0] cur_source_o,
     output logic [  ID_WIDTH-1:0] cur_id_o,
     output logic [StampWidth-1:0] cur_stamp_o,
 
@@ -110,7 +111,11 @@ module pdc_axi_port_rd_table
   logic       [    SlotBits-1:0] id_tail_q       [         Ids];
   logic       [    SlotBits-1:0] id_tail_d       [         Ids];
   logic       [    ID_WIDTH-1:0] visit_id;
+  logic       [    SlotBits-1:0] cur_slot;
   logic       [    ID_WIDTH-1:0] cur_id;
+  logic       [    SlotBits-1:0] cur_source;
+  logic                          cur_has_next;
+  logic       [    SlotBits-1:0] cur_link;
   logic                          visit_ready;
   logic                          finish;
   logic                          tail_finish;
@@ -118,7 +123,6 @@ module pdc_axi_port_rd_table
 
   assign visit_ready = alloc_i;
   assign visit_id    = alloc_record_i.id[ID_WIDTH-1:0];
-  assign cur_id      = records_q[cur_slot_i].id[ID_WIDTH-1:0];
   assign finish      = finish_i;
 
   // A fixed or alias visit carries no data of its own, so it is started at
@@ -147,18 +151,29 @@ module pdc_axi_port_rd_table
   assign succ_started_o = started[succ_slot_i];
   assign succ_has_next_o = has_next_q[succ_slot_i];
   assign succ_link_o = link_q[succ_slot_i];
+  assign succ_source_o = records_q[succ_slot_i].source[SlotBits-1:0];
 
   assign probe_arrived_o = arrived_q[probe_slot_i][probe_beat_i];
 
-  // The owner fields are read once, for the current visit, rather than with
-  // every record the sequencer may load.
-  assign cur_source_o = records_q[cur_slot_i].source[SlotBits-1:0];
+  // The current visit is the held one, or the arriving one that starts in
+  // this clock. Both records are read from early slots and the sequencer's
+  // active bit only picks between them, so no lookup waits for the arrival
+  // lookups to come back through the sequencer.
+  assign cur_slot = active_i ? held_slot_i : arrive_slot_i;
+  assign cur_id = active_i ? records_q[held_slot_i].id[ID_WIDTH-1:0] :
+      records_q[arrive_slot_i].id[ID_WIDTH-1:0];
+  assign cur_has_next = active_i ? has_next_q[held_slot_i] : arrive_has_next_o;
+  assign cur_link = active_i ? link_q[held_slot_i] : arrive_link_o;
+
+  // An alias visit is never started on an arrival, so its source is read
+  // from the held slot only.
+  assign cur_source = records_q[held_slot_i].source[SlotBits-1:0];
   assign cur_id_o = cur_id;
-  assign cur_stamp_o = records_q[cur_slot_i].stamp;
+  assign cur_stamp_o = active_i ? records_q[held_slot_i].stamp : records_q[arrive_slot_i].stamp;
 
   assign link_tail_o = id_tail_q[visit_id];
   assign link_pending_o = visit_ready && id_busy_q[visit_id];
-  assign tail_is_last_o = !has_next_q[cur_slot_i] && (cur_id == visit_id);
+  assign tail_is_last_o = !cur_has_next && (cur_id == visit_id);
 
   // ===========================================================================
   // Candidate, round robin among started eligible visits
@@ -209,6 +224,7 @@ module pdc_axi_port_rd_table
   assign cand_visit_o    = records_q[cand_slot_q].visit;
   assign cand_has_next_o = has_next_q[cand_slot_q];
   assign cand_link_o     = link_q[cand_slot_q];
+  assign cand_source_o   = records_q[cand_slot_q].source[SlotBits-1:0];
 
   always_comb begin
     if (cand_valid_q && !cand_take_i) begin
@@ -238,7 +254,7 @@ module pdc_axi_port_rd_table
   // Record and order update
   // ===========================================================================
 
-  assign tail_finish = finish && !has_next_q[cur_slot_i] && (cur_id == visit_id);
+  assign tail_finish = finish && !cur_has_next && (cur_id == visit_id);
   assign link_new    = visit_ready && id_busy_q[visit_id] && !tail_finish;
 
   // A short or narrow read may leave the R channel before the rest of its
@@ -281,12 +297,12 @@ module pdc_axi_port_rd_table
   assign arrive_bit = slot_bit(arrive_slot_i);
   assign cand_bit = slot_bit(cand_slot_q);
   assign succ_bit = slot_bit(succ_slot_i);
-  assign next_bit = slot_bit(link_q[cur_slot_i]);
+  assign next_bit = slot_bit(cur_link);
   assign alloc_bit = slot_bit(alloc_slot_i);
 
   assign take_mask = ({BUFFER_LINES{start_i || arrive_take_i}} & arrive_bit) |
       ({BUFFER_LINES{cand_take_i}} & cand_bit) | ({BUFFER_LINES{succ_take_i}} & succ_bit);
-  assign join_mask = ({BUFFER_LINES{finish && has_next_q[cur_slot_i] && !succ_take_i}} & next_bit) |
+  assign join_mask = ({BUFFER_LINES{finish && cur_has_next && !succ_take_i}} & next_bit) |
       ({BUFFER_LINES{visit_ready && !link_new}} & alloc_bit);
 
   assign eligible_d = (eligible_q & ~take_mask) | join_mask;
@@ -316,11 +332,11 @@ module pdc_axi_port_rd_table
       drained_d[release_slot_o] = 1'b0;
     end
     if (finish) begin
-      drained_d[cur_slot_i] = 1'b1;
+      drained_d[cur_slot] = 1'b1;
       if (cur_alias_i) begin
-        pinned_d[cur_source_o] = 1'b0;
+        pinned_d[cur_source] = 1'b0;
       end
-      if (!has_next_q[cur_slot_i]) begin
+      if (!cur_has_next) begin
         id_busy_d[cur_id] = 1'b0;
       end
     end
@@ -393,11 +409,13 @@ module pdc_axi_port_rd_table
   `PDC_ASSERT(CandidateEligible, cand_valid_q |-> eligible_q[cand_slot_q] && busy_q[cand_slot_q])
   `PDC_ASSERT(EligibleBusy, (eligible_q & ~busy_q) == '0)
   `PDC_ASSERT(PinnedBusy, (pinned_q & ~busy_q) == '0)
-  `PDC_ASSERT(CurrentBusy, cur_valid_i |-> busy_q[cur_slot_i] && !drained_q[cur_slot_i])
-  `PDC_ASSERT(AliasSourcePinned, cur_valid_i && cur_alias_i |-> pinned_q[cur_source_o])
-  `PDC_ASSERT(SuccessorKnown, active_i |-> has_succ_i == has_next_q[cur_slot_i])
-  `PDC_ASSERT(SuccessorTracked, active_i && has_succ_i |-> succ_slot_i == link_q[cur_slot_i])
-  `PDC_ASSERT(SequencerNotEligible, active_i |-> !eligible_q[cur_slot_i])
+  `PDC_ASSERT(CurrentBusy, cur_valid_i |-> busy_q[cur_slot] && !drained_q[cur_slot])
+  `PDC_ASSERT(AliasSourcePinned, cur_valid_i && cur_alias_i |-> pinned_q[cur_source])
+  `PDC_ASSERT(ProbeOwnSlot, active_i && !cur_alias_i |-> probe_slot_i == held_slot_i)
+  `PDC_ASSERT(ProbeAliasSource, active_i && cur_alias_i |-> probe_slot_i == cur_source)
+  `PDC_ASSERT(SuccessorKnown, active_i |-> has_succ_i == cur_has_next)
+  `PDC_ASSERT(SuccessorTracked, active_i && has_succ_i |-> succ_slot_i == cur_link)
+  `PDC_ASSERT(SequencerNotEligible, active_i |-> !eligible_q[cur_slot])
   `PDC_ASSERT(OneTake, $onehot0({cand_take_i, succ_take_i, arrive_take_i}))
   `PDC_COVER(CandidateTaken, cand_take_i && finish)
 

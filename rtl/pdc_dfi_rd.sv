@@ -36,25 +36,34 @@ module pdc_dfi_rd
 
   localparam int unsigned TagWidth = $bits(tag_t);
   localparam int unsigned TagCountWidth = $clog2(RdFifoDepth + 1);
+  localparam int unsigned BehindCountWidth = $clog2(RdFifoDepth);
 
   // A READ may reach rd_issue_i up to one clock after it was chosen, so up
   // to three READs can be chosen against one ready value. Ready leaves room
   // for all of them.
   localparam int unsigned ReadyLimit = RdFifoDepth - 3;
 
-  logic                     rd_push_q;
-  tag_t                     rd_push_tag_q;
-  logic                     beat_valid;
-  logic                     beat_valid_q;
-  logic                     unexpected_q;
-  logic                     beat_q;
-  logic                     paired;
-  logic                     tag_pop;
-  tag_t                     head_tag;
-  logic                     tags_empty;
-  logic [TagCountWidth-1:0] tag_count;
-  logic [TagCountWidth-1:0] tag_count_next;
-  logic                     fifo_ready_q;
+  logic                        rd_push_q;
+  tag_t                        rd_push_tag_q;
+  logic                        beat_valid;
+  logic                        beat_valid_q;
+  logic                        unexpected_q;
+  logic                        beat_q;
+  logic                        paired;
+  logic                        tag_pop;
+  logic                        head_valid_q;
+  tag_t                        head_tag_q;
+  logic                        head_load;
+  logic                        head_from_push;
+  logic                        tags_empty;
+  logic                        behind_push;
+  logic                        behind_pop;
+  tag_t                        behind_tag;
+  logic                        behind_empty;
+  logic [BehindCountWidth-1:0] behind_count;
+  logic [   TagCountWidth-1:0] tag_count;
+  logic [   TagCountWidth-1:0] tag_count_next;
+  logic                        fifo_ready_q;
 
   assign beat_valid = |dfi_rddata_valid_i;
 
@@ -78,34 +87,62 @@ module pdc_dfi_rd
     end
   end
 
+  // ===========================================================================
+  // In-flight tags
+  // ===========================================================================
+
+  // The head tag is held in a register of its own in front of the FIFO, so
+  // the tag that steers an arriving beat leaves a flop. The FIFO behind it
+  // holds one entry fewer, which keeps the total at RdFifoDepth.
+  assign head_from_push = tags_empty || (tag_pop && behind_empty);
+  assign head_load      = head_from_push ? rd_push_q : tag_pop;
+  assign behind_push    = rd_push_q && !head_from_push;
+  assign behind_pop     = tag_pop && !behind_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_load || tag_pop) begin
+      head_valid_q <= head_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_tag_q <= head_from_push ? rd_push_tag_q : behind_tag;
+    end
+  end
+
   // Ready is derived from the count, so the full flag stays open
   // verilator lint_off PINCONNECTEMPTY
   pdc_fifo #(
       .Width(TagWidth),
-      .Depth(RdFifoDepth)
+      .Depth(RdFifoDepth - 1)
   ) u_rd_tags (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (rd_push_q),
+      .push_i (behind_push),
       .data_i (rd_push_tag_q),
-      .pop_i  (tag_pop),
-      .data_o (head_tag),
-      .empty_o(tags_empty),
+      .pop_i  (behind_pop),
+      .data_o (behind_tag),
+      .empty_o(behind_empty),
       .full_o (),
-      .count_o(tag_count)
+      .count_o(behind_count)
   );
   // verilator lint_on PINCONNECTEMPTY
 
   // The beat is passed on in its DFI clock, steered by the head tag, so a
   // port can load its R register from it without a capture register ahead.
+  assign tags_empty          = !head_valid_q;
   assign paired              = beat_valid && !tags_empty;
   assign tag_pop             = paired && beat_q;
+  assign tag_count           = TagCountWidth'(behind_count) + TagCountWidth'(head_valid_q);
   assign tag_count_next      = tag_count + TagCountWidth'(rd_push_q) - TagCountWidth'(tag_pop);
 
   assign rd_fifo_ready_o     = fifo_ready_q;
   assign rd_inflight_empty_o = tags_empty && !beat_valid_q && !rd_push_q;
   assign rd_valid_o          = paired;
-  assign rd_tag_o            = head_tag;
+  assign rd_tag_o            = head_tag_q;
   assign rd_beat_o           = beat_q;
   assign unexpected_rd_o     = unexpected_q;
 
@@ -121,6 +158,8 @@ module pdc_dfi_rd
   // ===========================================================================
 
   `PDC_ASSERT(ReadValidBothPhases, dfi_rddata_valid_i == '0 || dfi_rddata_valid_i == '1)
+  `PDC_ASSERT(HeadFilledFirst, !head_valid_q |-> behind_empty)
+  `PDC_ASSERT(TagsWithinDepth, 32'(tag_count) <= RdFifoDepth)
   `PDC_ASSERT_KNOWN(ReturnKnown, {rd_valid_o, unexpected_rd_o, rd_fifo_ready_o})
 
   `PDC_COVER(ReadTagsBackpressured, !rd_fifo_ready_o)

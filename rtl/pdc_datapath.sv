@@ -265,16 +265,20 @@ module pdc_datapath
   always_comb begin
     if (cfg_i.rd_dbi_en) begin
       ret_valid = dbi_valid_q;
-      ret_tag   = dbi_tag_q;
       ret_beat  = dbi_beat_q;
       ret_data  = dbi_data_q;
     end else begin
       ret_valid = rd_valid_i;
-      ret_tag   = rd_tag_i;
       ret_beat  = rd_beat_i;
       ret_data  = rd_data_i;
     end
   end
+
+  // The tag is chosen by the registered valid rather than the mode bit, to
+  // keep the mode bit's fanout off the slot lookups in the ports. The valid
+  // is never set with read DBI off, and with it on the tag is used only
+  // while the valid is set.
+  assign ret_tag = dbi_valid_q ? dbi_tag_q : rd_tag_i;
 
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin

@@ -161,31 +161,32 @@ and fast (BC) corners against an ideal 1.875 ns clock. The port buffers are
 placed as 16 `fakeram7_64x256` macros. Port delays assume a register on the
 far side of every port (375 ps maximum, 40 ps minimum on inputs and 0 ps on
 outputs). Reset paths are timed only after placement, because the reset net
-is unbuffered until then. The last run read commit 83c398c, which holds every
-change of this revision but the second round of age-limit rules in the
-scheduler. It took 36 minutes for synthesis and 9 for timing on two cores.
+is unbuffered until then. The last run read commit 498b471. It took 45
+minutes for synthesis and 4 for timing on two cores.
 The table below gives the worst slack of each unit in ps, with the logic
 levels of its worst WC path.
 
 | Unit | Cells | Macros | WC setup | WC hold | BC setup | BC hold | Levels |
 |---|---|---|---|---|---|---|---|
-| `pdc_axi_port` (four) | 221,843 | 16 | -302 | +46 | +826 | +28 | 47 |
+| `pdc_axi_port` (four) | 229,204 | 16 | +291 | +46 | +1,104 | +28 | 36 |
 | `pdc_csr` | 3,859 | 0 | +995 | +32 | +1,261 | +35 | 11 |
-| `pdc_datapath` | 17,594 | 0 | +1,021 | +82 | +1,273 | +38 | 11 |
-| `pdc_dfi` | 6,013 | 0 | +776 | +65 | +1,354 | +31 | 21 |
+| `pdc_datapath` | 18,221 | 0 | +1,033 | +81 | +1,280 | +38 | 14 |
+| `pdc_dfi` | 6,033 | 0 | +774 | +59 | +1,319 | +31 | 22 |
 | `pdc_maint` | 1,670 | 0 | +1,178 | +71 | +1,376 | +39 | 14 |
-| `pdc_map_arb` | 1,509 | 0 | +448 | +83 | +1,195 | +39 | 28 |
-| `pdc_sched` | 133,109 | 0 | +567 | +70 | +1,256 | +32 | 23 |
-| `pdc_timing` | 7,595 | 0 | +1,144 | +75 | +1,527 | +36 | 14 |
-| `pdc_top` glue | 48 | 0 | +1,004 | +80 | +1,266 | +38 | 10 |
-| Total | 393,240 | 16 | -302 | +32 | +826 | +28 | |
+| `pdc_map_arb` | 1,509 | 0 | +469 | +83 | +1,205 | +39 | 29 |
+| `pdc_sched` | 135,168 | 0 | +623 | +70 | +1,280 | +32 | 24 |
+| `pdc_timing` | 7,577 | 0 | +1,151 | +75 | +1,525 | +36 | 11 |
+| `pdc_top` glue | 48 | 0 | +1,046 | +80 | +1,287 | +38 | 9 |
+| Total | 403,289 | 16 | +291 | +32 | +1,104 | +28 | |
 
-The worst path left runs from the head of the in-flight read tag FIFO in
-`pdc_dfi_rd` through the read-data steering into the read sequencer and the
-record table of a port, which pass the arrival of a beat back and forth three
-times (47 levels). Every other unit meets the clock at both corners. Before
-this revision the same run missed by 12.0 ns, and the tree before the last
-pipelining changes by 1,019 ps.
+Every unit meets the clock at both corners. The worst path of `pdc_axi_port`
+runs from the valid of the read DBI stage in `pdc_datapath`, which selects the
+tag of a returned beat, through the arrival lookups of a port's record table
+and its read sequencer back into the table (36 levels). The same run missed by
+302 ps before the head tag of the in-flight read tag FIFO in `pdc_dfi_rd` and
+the slot of the sequencer's current visit were registered. Before this
+revision it missed by 12.0 ns, and the tree before the last pipelining changes
+by 1,019 ps.
 
 ## Layout and gate-level test
 
@@ -225,13 +226,6 @@ on a routed netlist.
 
 ## Known issues
 
-- `make synth` misses the 533 MHz clock by 302 ps at the slow corner, in
-  `pdc_axi_port` only (section Synthesis). The path runs from the head of the
-  in-flight read tag FIFO through the read-data steering into a port's read
-  sequencer and record table, which pass a beat's arrival back and forth
-  (47 levels). A registered head tag in `pdc_dfi_rd` and a sequencer that
-  decides from registered table state would shorten it, and neither has been
-  done. The run read the tree before the second round of age-limit rules.
 - The scheduler's stage 1 is 27 levels in `make depth UNIT=pdc_sched`
   (generic gates), above the twenty that fit a clock, though the unit met the
   clock by +567 ps in `make synth`. Splitting the per-group pick into two

@@ -284,7 +284,11 @@ The tests are listed below.
        its age limit (less than ``WR_AGE_LIMIT`` since its AW) is served
        while a write of the same bank surely past its limit (more than
        ``WR_AGE_LIMIT`` and 64 clocks since its B) waits. Only bursts
-       written by one AW so far are compared
+       written by one AW so far are compared. This is stricter than section
+       7.1 of the interface, which lets five row hits go ahead once the
+       expired write holds its bank, so the test is a known failure. That
+       limit itself is not checked at the pins, because they do not show
+       which request holds the reservation of a rank
    * - ``write_hold_stream``
      - write throughput of a streaming port alone and beside a port that
        rewrites one line with narrow or partial writes. The streaming port
@@ -305,11 +309,15 @@ The tests are listed below.
        rows of the first bank, one at a time, with both age limits at 32
        clocks. Each must complete (last beat or last WRITE) within a bound
        derived from the programmed timings and the age limit. The bound adds
-       admission, the age limit and the read return to one real-time
-       reservation and one turn of its own per burst of the line. Each of
-       these prepares the bank (tRAS + tRP + tFAW + tRCD) and issues a CAS,
-       and the turn also changes direction. The real-time bound of target 2
-       must hold
+       admission, the W beats, the age limit, the service of the line and
+       the read return to 2 x ``RT_MAX_LINES`` real-time lines of the bank
+       (interface section 7.1), within which a write also gets its write
+       turn (section 5.2). A read can first wait for the ``RT_MAX_LINES``
+       older real-time lines in flight, so it allows 3 x ``RT_MAX_LINES``.
+       Every line prepares the bank (tRAS + tRP + tFAW + tRCD) and issues
+       its CAS at tCCD_L, and a write adds the read-to-write turn. A request
+       still open at twice its bound fails the test while the stream goes
+       on. The real-time bound of target 2 must hold
    * - ``quiesce_sr``, ``quiesce_mrs``
      - queues filled with row misses, then self-refresh or a mode-register
        write requested. Every queued READ and WRITE reaches the DFI and every

@@ -1162,9 +1162,9 @@ package pdc_tb_cfg_tests_pkg;
     bit              paused;
     bit              watching;
     int unsigned     dfi_next;
-    longint unsigned write_cycles[longint unsigned][$];
+    longint unsigned write_cycles[longint unsigned]    [$];
     int unsigned     rt_reads;
-    longint unsigned wait_bound;
+    longint unsigned wait_bound                    [2];
     longint unsigned worst_read;
     longint unsigned worst_write;
     int unsigned     late;
@@ -1177,22 +1177,25 @@ package pdc_tb_cfg_tests_pkg;
     // Best-effort wait bound in controller clocks, from the AR or AW
     // handshake to the last beat of a read or the last WRITE of a write. In
     // memory clocks it adds 8 for admission, pick and DFI register, the W
-    // beats of a line and the age limit. Then every burst of the line waits
-    // for one real-time reservation (4 for offer and grant, tRAS + tRP + tFAW
-    // + tRCD to prepare the bank, tCCD_L) and takes its own turn (the same
-    // with the longer direction turn), and the read return ends it
-    // (trddata_en + tphy_rdlat + 4 + 2).
-    function longint unsigned derive_bound();
+    // beats of a line and the age limit. The request is then the only expired
+    // best-effort request of its direction, except that a read can sit behind
+    // the RT_MAX_LINES older real-time lines in flight. Once it is the oldest
+    // expired request, 2 x RT_MAX_LINES real-time lines of its bank can still
+    // go first, and a write gets its write turn within them. Every real-time
+    // line prepares the bank (tRAS + tRP + tFAW + tRCD) and issues its CASes
+    // at tCCD_L. The request's own service adds 4 for offer and grant, one
+    // preparation, the read-to-write turn of a write, its CASes and the read
+    // return (trddata_en + tphy_rdlat + 4 + 2).
+    function longint unsigned derive_bound(bit write);
       longint unsigned prepare = env.programmed["T_RAS"] + env.programmed["T_RP"] +
           env.programmed["T_FAW"] + env.programmed["T_RCD"];
-      longint unsigned write_to_read = env.programmed["T_CWL"] + 4 + env.programmed["T_WTR_L"];
+      longint unsigned cas = bursts_per_line() * env.programmed["T_CCD_L"];
       longint unsigned read_to_write = env.programmed["T_CL"] + 6 - env.programmed["T_CWL"];
-      longint unsigned turn = (write_to_read > read_to_write) ? write_to_read : read_to_write;
-      longint unsigned reservation = 4 + prepare + env.programmed["T_CCD_L"];
-      longint unsigned service = 4 + prepare + turn + env.programmed["T_CCD_L"];
       longint unsigned read_return = env.programmed["DFI_RDDATA_EN"] + PhyReadLatency + 4 + 2;
+      longint unsigned rt_ahead = write ? 2 * rt_lines : 3 * rt_lines;
+      longint unsigned service = 4 + prepare + cas + (write ? read_to_write : read_return);
       longint unsigned memory_clocks = 8 + 2 * (LineBytes / build.bus_bytes) + 2 * AgeLimit +
-          bursts_per_line() * (reservation + service) + read_return;
+          rt_ahead * (prepare + cas) + service;
       return (memory_clocks + 1) / 2;
     endfunction
 
@@ -1259,8 +1262,9 @@ package pdc_tb_cfg_tests_pkg;
     // One best-effort request
     // -------------------------------------------------------------------------
 
-    // A request still open at twice the bound is an error. The stream then
-    // pauses until the request completes, so the run goes on.
+    // A request still open at twice the bound is an error, which catches one
+    // held until the stream pauses. The stream then pauses until the request
+    // completes, so the run goes on.
     task request(pdc_tb_txn txn, string label);
       longint unsigned sent = cycle;
       longint unsigned done = 0;
@@ -1273,7 +1277,7 @@ package pdc_tb_cfg_tests_pkg;
         #3ps;
         if (txn.write) done = written(txn);
         else if (txn.response_done) done = txn.response_cycle;
-        if (done == 0 && !paused && cycle - sent > 2 * wait_bound) begin
+        if (done == 0 && !paused && cycle - sent > 2 * wait_bound[txn.write]) begin
           tb_error($sformatf(
                    "%s: %s still open %0d clocks after it was sent, %0d READs of the stream meanwhile",
                    label,
@@ -1288,7 +1292,7 @@ package pdc_tb_cfg_tests_pkg;
       waited = done - txn.addr_cycle;
       if (txn.write && waited > worst_write) worst_write = waited;
       if (!txn.write && waited > worst_read) worst_read = waited;
-      if (waited > wait_bound) late++;
+      if (waited > wait_bound[txn.write]) late++;
       tb_info($sformatf(
               "%s: %s waited %0d clocks, %0d READs of the stream meanwhile",
               label,
@@ -1296,9 +1300,14 @@ package pdc_tb_cfg_tests_pkg;
               waited,
               rt_reads - rt_before
               ));
-      if (waited > wait_bound && !paused)
+      if (waited > wait_bound[txn.write] && !paused)
         tb_error($sformatf(
-                 "%s: %s waited %0d clocks, bound %0d", label, txn.describe(), waited, wait_bound));
+                 "%s: %s waited %0d clocks, bound %0d",
+                 label,
+                 txn.describe(),
+                 waited,
+                 wait_bound[txn.write]
+                 ));
       paused = 0;
     endtask
 
@@ -1355,9 +1364,13 @@ package pdc_tb_cfg_tests_pkg;
       rt_lines    = reset_value("RT_MAX_LINES");
       set_backpressure(0, 0);
       env.axi[RtPort].max_reads = 2 * rt_lines;
-      wait_bound                = derive_bound();
+      wait_bound[0]             = derive_bound(0);
+      wait_bound[1]             = derive_bound(1);
       tb_info($sformatf(
-              "rt_bank_stream: age limits %0d, best-effort bound %0d clocks", AgeLimit, wait_bound
+              "rt_bank_stream: age limits %0d, best-effort bound %0d clocks for a read, %0d for a write",
+              AgeLimit,
+              wait_bound[0],
+              wait_bound[1]
               ));
 
       env.reg_write("STATS_CLEAR", 1 << RtPort);
@@ -1376,8 +1389,8 @@ package pdc_tb_cfg_tests_pkg;
 
       rt_max   = env.scoreboard.stats[RtPort].latency_max;
       $display(
-          "rt_bank_stream: worst best-effort read %0d, write %0d clocks (bound %0d), %0d late, real-time max %0d (limit %0d)",
-          worst_read, worst_write, wait_bound, late, rt_max, rt_bound);
+          "rt_bank_stream: worst best-effort read %0d clocks (bound %0d), write %0d clocks (bound %0d), %0d late, real-time max %0d (limit %0d)",
+          worst_read, wait_bound[0], worst_write, wait_bound[1], late, rt_max, rt_bound);
       if (rt_max > rt_bound)
         tb_error($sformatf(
                  "real-time read latency %0d above the bound of %0d clocks", rt_max, rt_bound));

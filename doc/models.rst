@@ -559,3 +559,9 @@ A variant that keeps the bank owed while any expired entry of it that has
 waited through a real-time reservation is left was run in the same way. It
 found no error and no stuttering state in 1,749,769 states and 303 s. The
 shipped model follows the rule as stated, not this variant.
+
+The RTL hands a bank over only at every ``RT_MAX_LINES``-th real-time
+reservation end since the bank's last age grant (architecture section 5.2),
+and the model leaves that count out. Interface section 7.1 accordingly lets
+up to 2 x ``RT_MAX_LINES`` real-time reads of a bank go before the oldest
+expired request of a direction, and case 15 stays within that rule.

@@ -234,47 +234,58 @@ on a routed netlist.
 
 ## Known issues
 
+- `be_wait_order` fails and is listed in `dv/tests/known_failing.txt`.
+  Interface section 7.1 used to say that a request past its age limit goes
+  ahead of row hits, and the test showed young row hits of a bank served while
+  an expired write of that bank waited (9 at the reset limits on seed 1). The
+  design gives expired requests one reservation per rank at a time, oldest
+  first, and lets at most five row hits of the open row go ahead once a
+  request holds its bank, so section 7.1 now states that rule. The test still
+  checks the earlier wording, and the five-hit limit cannot be observed at the
+  pins, because the reservation holder is not visible there.
+- Under target 2's saturating traffic, best-effort waits measured at the pins
+  (`be_wait`, seed 1) reach 1,701 to 2,437 clocks for reads and 2,241 to
+  4,150 for writes across the three age-limit settings. The write queue stays
+  nearly full, so most of a write's wait is spent in its port buffer before
+  it is queued (AW to B), where no age limit counts. Once queued, expired
+  requests are served one per rank at a time, so a write can wait well past
+  its limit (2,241 clocks from B to WRITE at the reset limit of 512). About
+  half of all ACTs are closed again without a CAS under this random traffic.
+  The check in `be_wait` that the shortest limits are no worse than the
+  largest passed on seed 1, but it depends on the stimulus and failed in a
+  variant run that polled `STATUS`.
 - The scheduler's stage 1 is 27 levels in `make depth UNIT=pdc_sched`
-  (generic gates), above the twenty that fit a clock, though the unit met the
-  clock by +567 ps in `make synth`. Splitting the per-group pick into two
-  registered steps would change the pipeline clocks that the architecture
-  states, and has not been done.
-- `make pnr` has not closed. The `layout` build synthesizes to 154,707 cells,
-  about four times the 40,000 cells that one layout run is sized for, so its
-  units are laid out one after another. `pdc_map_arb`, `pdc_maint`,
-  `pdc_csr`, `pdc_dfi` and `pdc_datapath` closed at both corners with every
-  net routed and no DRC violation. The other units were not finished, because the serial run takes
-  several hours on this machine, so the layout of the build as a whole has
-  not closed and this is not yet release 1.0.
+  (generic gates), above the twenty that fit a clock, though the unit meets
+  the clock in `make synth`. Splitting the per-group pick into two registered
+  steps would change the pipeline clocks that the architecture states, and
+  has not been done.
 - The age-bound proof of the scheduler (`make formal-sched`) is a bounded
   model check of 124 clocks at queue depth 4 with the turn limits shrunk to 4
   WRITEs and 8 clocks. It reaches only an entry written at step 3, before a
   queue can fill. The check of an entry written after a fill, a write drain
-  and a read turn needs depth 134, and it did not finish in 44 minutes.
-  Real-time reads, maintenance and merges are outside it. The same property
-  runs in Verilator (`make formal-sched-sim`).
+  and a read turn needs depth 134, which did not finish in 44 minutes, and
+  abc pdr found no proof in 16 minutes (frame 44). Smaller turn limits give
+  longer waits in simulation (147 clocks against 104), so they do not make
+  the check shallower. Real-time reads, maintenance and merges are outside
+  it, so the handover and the write turn against a real-time stream are
+  checked by the scheduler bench and the top-level tests only. The same
+  property runs in Verilator (`make formal-sched-sim`).
 - The proof of the timing tracker covers one small timing set, on x16 and x8
   devices. Other timing values are covered by the unit testbench only.
-- Real-time reads that keep one bank reserved without a gap hold back every
-  best-effort entry of that bank past its age limit (interface section 7.1).
-  The real-time bound holds, and no test has made such a stream.
-- Under target 2's saturating traffic, best-effort waits measured at the pins
-  (`be_wait`) reach 862 to 2,938 clocks for reads and 4,432 to 10,653 for writes at every age-limit setting, far above the
-  limits themselves. The scheduler bench measures 600 to 880 clocks from
-  queue write to column command under its own heavy load, and the cause of
-  the difference has not been found. No test shows a wait without end.
-- The scheduler's unit testbench fails its own age-limit margin on seed 2
-  (write limit 0 gives 876 clocks against 641 with no limit, more than a
-  quarter above). CI runs seed 1, which passes.
-- `dq32_x8_r2/ref_postpone` fails and is listed in
-  `dv/tests/known_failing.txt`: rank 0 reaches only 4 owed refreshes under
-  the test's two-rank traffic since the scheduler was pipelined. Early
-  refresh is allowed only while a rank has no queued request, and it has not
-  been shown whether rank 0 had none at those refreshes.
-- The pick model (`make model`) still models the per-bank age reservation
-  and a stage 2 without its registered choice, so it covers neither the
-  per-rank reservation nor the pipelined pick. "Plasencia-DDRC Protocol
-  Models" lists the rules it leaves out.
+- The pick model (`make model`) runs three requests in about five minutes,
+  the limit for a model here. It models a handover at the end of every
+  real-time reservation, not the spacing of one handover per `RT_MAX_LINES`
+  reservations of a bank that the RTL has. A run with four requests to one
+  bank shows a second expired entry waiting through two real-time
+  reservations, which the spaced rule allows ("Plasencia-DDRC Protocol
+  Models", section 4.4, lists the rules the model leaves out).
+- Two cases of the handover review (design review C7, one count for all
+  banks, and C8, the read turn of the write that a real-time read depends on)
+  have no directed test. `target2_rmw` measures the real-time latency that C8
+  adds to.
+- A forced refresh of one rank twice in a row, which happens only while
+  owed refreshes catch up after the postpone limit is lowered, holds every row
+  command for tRFC.
 - The hazard model's runs are finite, so it cannot show a parked write
   starved by an endless stream from other ports. The map_arb unit bench
   bounds that case instead.
@@ -282,13 +293,10 @@ on a routed netlist.
   nothing, because the CAS carries no row. It costs one extra lookup.
 - A WRAP read that returns to its first line takes two read-buffer slots, one
   of them only for the record of its return visit.
-- `pdc_sched_queue.sv`, `pdc_map_arb.sv`, `pdc_csr.sv`, `pdc_sched.sv` and
-  `pdc_axi_port_wr.sv` are 620 to 690 lines with their declarations and
-  assertions, at the split guideline of about 600 lines of logic.
-- The last CI run took 34.8 minutes on eight cores, above the aim of 30.
-  `make coverage` is its longest step, because it builds every unit bench
-  and testbench with coverage and runs the top-level tests three at a time.
-  A layout run shared the machine for its last 16 minutes.
+- `pdc_sched_queue.sv`, `pdc_map_arb.sv`, `pdc_csr.sv`, `pdc_sched.sv`,
+  `pdc_axi_port_wr.sv`, `pdc_dfi.sv` and `pdc_maint.sv` are 608 to 698 lines
+  with their declarations and assertions, at the split guideline of about 600
+  lines of logic.
 - The testbench binaries are rebuilt by timestamp, so an RTL edit made while
   a binary is being built can leave a stale binary in a working tree. A
   fresh clone, as in CI, is not affected.

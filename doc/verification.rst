@@ -713,7 +713,7 @@ in ``return`` are not measured, and statistics saturation is not tested.
 -----------
 
 The figures below were printed by ``make coverage`` as the coverage step of
-``.ci/run`` on commit df701f3, over every unit bench build and the 100
+``.ci/run`` on commit b82faf9, over every unit bench build and the 106
 top-level runs of the four test lists, with the exclusions of section 7.2.
 
 .. list-table::
@@ -723,14 +723,14 @@ top-level runs of the four test lists, with the exclusions of section 7.2.
      - Lines
      - Branches
    * - ``pdc_axi_port``
-     - 600 / 600, 100.0 %
-     - 170 / 170, 100.0 %
+     - 614 / 614, 100.0 %
+     - 184 / 184, 100.0 %
    * - ``pdc_map_arb``
      - 222 / 222, 100.0 %
      - 56 / 56, 100.0 %
    * - ``pdc_sched``
-     - 732 / 732, 100.0 %
-     - 148 / 148, 100.0 %
+     - 764 / 764, 100.0 %
+     - 158 / 158, 100.0 %
    * - ``pdc_timing``
      - 237 / 252, 94.0 %
      - 47 / 47, 100.0 %
@@ -738,11 +738,11 @@ top-level runs of the four test lists, with the exclusions of section 7.2.
      - 308 / 314, 98.1 %
      - 99 / 102, 97.1 %
    * - ``pdc_datapath``
-     - 108 / 108, 100.0 %
-     - 40 / 40, 100.0 %
+     - 107 / 107, 100.0 %
+     - 42 / 42, 100.0 %
    * - ``pdc_dfi``
-     - 226 / 237, 95.4 %
-     - 60 / 62, 96.8 %
+     - 235 / 246, 95.5 %
+     - 68 / 70, 97.1 %
    * - ``pdc_csr``
      - 257 / 257, 100.0 %
      - 145 / 145, 100.0 %
@@ -750,13 +750,13 @@ top-level runs of the four test lists, with the exclusions of section 7.2.
      - 22 / 22, 100.0 %
      - 14 / 14, 100.0 %
    * - Total
-     - 2712 / 2744, 98.8 %
-     - 779 / 784, 99.4 %
+     - 2766 / 2798, 98.9 %
+     - 813 / 818, 99.4 %
 
 The report lists every missed line and branch. They are in the DFI command
 and window code, the maintenance sequencer and refresh unit, and three
 blocks of the timing tracker. Every RTL cover property and every scenario
-cover point of section 8 was hit, and the report ended with ``coverage: 91
+cover point of section 8 was hit, and the report ended with ``coverage: 92
 passed, 0 failed``.
 
 8. Cover points
@@ -968,6 +968,11 @@ the specification why that run reaches the scenario.
      - ``write_mode``
      - the write that reaches ``WQ_HIGH`` is the only cause, with reads
        waiting, no write expired and none urgent
+   * - Write turn taken against an eligible real-time read
+     - ``WriteTurnAgainstRt``
+     - ``rt_bank_stream``
+     - expired writes or a queue at ``WQ_HIGH`` after ``RT_MAX_LINES``
+       real-time lines
    * - Write mode entered for an urgent write
      - ``WriteModeByUrgency``
      - ``write_mode``
@@ -1014,12 +1019,13 @@ The runs behind the figures of this document are listed below.
 
    * - Command or run
      - Result
-   * - ``.ci/run`` on commit df701f3, eight cores, empty ``HOME``
-     - ``ci: 5 passed, 0 failed`` in 34.8 minutes. Lint 46 seconds,
-       elaboration 53 seconds, formal 594 seconds, mutants 973 seconds and
-       coverage 2,086 seconds, side by side
+   * - ``.ci/run`` on commit b82faf9, eight cores, empty ``HOME``
+     - ``ci: 5 passed, 0 failed`` in 80.6 minutes on a machine shared with
+       synthesis and layout runs. Lint 95 seconds, elaboration 103 seconds,
+       formal 1,263 seconds, mutants 2,273 seconds and coverage 4,835
+       seconds, side by side
    * - its coverage step
-     - every unit bench build passed, ``top: 100 passed, 0 failed`` and the
+     - every unit bench build passed, ``top: 105 passed, 0 failed`` and the
        one known failure of ``dv/tests/known_failing.txt``, and the
        figures of section 7.3
    * - its mutants step

@@ -123,42 +123,43 @@ against the bound and fails above it.
 ## Measured results
 
 The figures below come from the last `.ci/run` of this revision (commit
-df701f3), which ran the test lists of `dv/tests` through `make coverage`.
-Every figure is measured at the DFI and AXI pins of the testbench, on seed 1
-of the default build unless stated. That run checked target 2 against the
-earlier bound of 577 clocks, which is below the bound of 581 derived above.
+b82faf9, whose RTL is the shipped RTL), which ran the test lists of `dv/tests`
+through `make coverage`. Every figure is measured at the DFI and AXI pins of
+the testbench, on seed 1 of the default build unless stated.
 
 | Figure | Requirement | Measured | Test |
 |---|---|---|---|
 | AR handshake to ACTIVATE, idle bank | at most 3 clocks | 3 clocks on all four builds | `target1` |
 | Last read beat DFI valid to RVALID | 1 clock | 1 clock on all four builds | `target1` |
 | Same, read DBI on | 2 clocks | 2 clocks on all four builds | `target1` |
-| Real-time worst read latency, three ports saturating, refresh on | at most 581 clocks | 299 (seed 1), 362 (seed 2) | `target2` |
-| Same with DM off and partial writes | at most 581 clocks | 456 | `target2_rmw` |
+| Real-time worst read latency, three ports saturating, refresh on | at most 1095 clocks | 365 (seed 1), 391 (seed 2) | `target2` |
+| Same with DM off and partial writes | at most 1095 clocks | 442 | `target2_rmw` |
 | Data bus busy, sequential 64-byte reads, map mode 1 | at least 90 percent | 94.3 percent | `target3` |
 | Same stream, map mode 0 (row-bank-column) | none | 64.0 percent | `target3` |
 | Same stream, map mode 2 (XOR interleave) | none | 94.4 percent | `target3` |
 | Streaming writes beside a port rewriting one line | loss no more than the rewriter takes | 333.3 lines per 1000 clocks alone and beside it | `write_hold_stream` |
+| Best-effort requests to the bank of a real-time stream without a gap | none stays held while the stream lasts | worst read 110, write 90 clocks | `rt_bank_stream` |
 
 ## Verification
 
-The sign-off checks of the last CI run are listed below. The run took 34.8
-minutes on eight cores (`ci: 5 passed, 0 failed`), with a layout run sharing
-the machine for its last 16 minutes.
+The sign-off checks of the last CI run are listed below. The run took 80.6
+minutes on eight cores (`ci: 5 passed, 0 failed`), because a synthesis run,
+a gate-level run and up to four layout runs shared the machine throughout.
+The run before it, on an otherwise idle machine, took 34.8 minutes.
 
 | Check | Result | Target |
 |---|---|---|
-| Top-level tests, four lists on four builds | 100 passed, 0 failed, 1 known failure listed below | `make coverage` |
+| Top-level tests, four lists on four builds | 105 passed, 0 failed, 1 known failure listed below | `make coverage` |
 | Unit benches, every build | all passed | `make coverage` |
-| Line coverage with the exclusions of `dv/coverage/exclusions.txt` | 2,712 of 2,744, 98.8 percent | `make coverage` |
-| Branch coverage with the same exclusions | 779 of 784, 99.4 percent | `make coverage` |
-| RTL and scenario cover points | 91 passed, 0 failed | `make coverage` |
+| Line coverage with the exclusions of `dv/coverage/exclusions.txt` | 2,766 of 2,798, 98.9 percent | `make coverage` |
+| Branch coverage with the same exclusions | 813 of 818, 99.4 percent | `make coverage` |
+| RTL and scenario cover points | 92 passed, 0 failed | `make coverage` |
 | Mutants | 28 of 30 killed, 2 waived with their reasons, no survivor | `make mutants` |
 | Timing tracker proof | k-induction of depth 8 passed, x16 one and two ranks, x8 | `make formal` |
 | Age bound proof | bounded check of 124 clocks passed, see known issues | `make formal` |
 | Age bound in simulation | passed for every entry, 200,000 clocks each | `make formal` |
 | Lint and elaboration | passed on every build | `make lint`, `make elab` |
-| Murphi models | hazard model 4,376,941 states and pick model 261,685 states, no error | `make model` |
+| Murphi models | hazard model 4,376,941 states and pick model 1,903,163 states, no error, run one at a time | `make model` |
 
 ## Synthesis
 
@@ -169,56 +170,67 @@ and fast (BC) corners against an ideal 1.875 ns clock. The port buffers are
 placed as 16 `fakeram7_64x256` macros. Port delays assume a register on the
 far side of every port (375 ps maximum, 40 ps minimum on inputs and 0 ps on
 outputs). Reset paths are timed only after placement, because the reset net
-is unbuffered until then. The last run read commit 498b471. It took 45
-minutes for synthesis and 4 for timing on two cores.
-The table below gives the worst slack of each unit in ps, with the logic
-levels of its worst WC path.
+is unbuffered until then. The last run read commit b82faf9, whose RTL is the
+shipped RTL. It took 84 minutes for synthesis and timing on two cores of a
+machine shared with CI and layout runs. The table below gives the worst slack
+of each unit in ps, with the logic levels of its worst WC path.
 
 | Unit | Cells | Macros | WC setup | WC hold | BC setup | BC hold | Levels |
 |---|---|---|---|---|---|---|---|
-| `pdc_axi_port` (four) | 229,204 | 16 | +291 | +46 | +1,104 | +28 | 36 |
+| `pdc_axi_port` (four) | 229,612 | 16 | +258 | +52 | +1,077 | +28 | 34 |
 | `pdc_csr` | 3,859 | 0 | +995 | +32 | +1,261 | +35 | 11 |
-| `pdc_datapath` | 18,221 | 0 | +1,033 | +81 | +1,280 | +38 | 14 |
-| `pdc_dfi` | 6,033 | 0 | +774 | +59 | +1,319 | +31 | 22 |
-| `pdc_maint` | 1,670 | 0 | +1,178 | +71 | +1,376 | +39 | 14 |
-| `pdc_map_arb` | 1,509 | 0 | +469 | +83 | +1,205 | +39 | 29 |
-| `pdc_sched` | 135,168 | 0 | +623 | +70 | +1,280 | +32 | 24 |
-| `pdc_timing` | 7,577 | 0 | +1,151 | +75 | +1,525 | +36 | 11 |
+| `pdc_datapath` | 17,792 | 0 | +1,042 | +81 | +1,280 | +38 | 12 |
+| `pdc_dfi` | 6,012 | 0 | +752 | +59 | +1,319 | +31 | 28 |
+| `pdc_maint` | 1,750 | 0 | +1,191 | +71 | +1,372 | +37 | 12 |
+| `pdc_map_arb` | 1,509 | 0 | +482 | +83 | +1,211 | +39 | 29 |
+| `pdc_sched` | 136,578 | 0 | +553 | +70 | +1,247 | +32 | 25 |
+| `pdc_timing` | 7,527 | 0 | +1,156 | +75 | +1,526 | +36 | 11 |
 | `pdc_top` glue | 48 | 0 | +1,046 | +80 | +1,287 | +38 | 9 |
-| Total | 403,289 | 16 | +291 | +32 | +1,104 | +28 | |
+| Total | 404,687 | 16 | +258 | +32 | +1,077 | +28 | |
 
 Every unit meets the clock at both corners. The worst path of `pdc_axi_port`
 runs from the valid of the read DBI stage in `pdc_datapath`, which selects the
 tag of a returned beat, through the arrival lookups of a port's record table
-and its read sequencer back into the table (36 levels). The same run missed by
-302 ps before the head tag of the in-flight read tag FIFO in `pdc_dfi_rd` and
-the slot of the sequencer's current visit were registered. Before this
-revision it missed by 12.0 ns, and the tree before the last pipelining changes
-by 1,019 ps.
+and its read sequencer back into the table (34 levels). The run before the
+head tag of the in-flight read tag FIFO in `pdc_dfi_rd` and the slot of the
+sequencer's current visit were registered missed by 302 ps.
 
 ## Layout and gate-level test
 
 `make pnr` lays out the `layout` build (DQ 16, x16, one rank, queue depth 8,
 two ports, one of them real-time) with the stock OpenROAD flow for ASAP7 from
 the config and SDC of `syn/`, at 1.875 ns with the port delays of `make
-synth`. That build synthesizes to 154,707 cells, about four times what one
+synth`. That build synthesizes to 159,193 cells, about four times what one
 layout run is sized for on this machine, so its units are laid out one after
 another from the same config, smallest first, and `pdc_axi_port` as its read
 and write halves. `syn/layout_report.sh` prints the figures of each unit and
 fails on a missing report, an unparsed line, negative slack, an unrouted net
-or a router DRC violation. The units below were laid out from commit 29f00ec,
-whose RTL of these units is the shipped RTL. Slack is in ps.
+or a router DRC violation. The table below gives every unit that has been
+laid out from its shipped RTL, with the commit each run read. Slack is in ps.
 
-| Unit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Nets routed | DRC |
-|---|---|---|---|---|---|---|---|---|
-| `pdc_map_arb` | 1,521 | 184.9 | +507 | +7 | +829 | +24 | 1,676 of 1,676 | 0 |
-| `pdc_maint` | 2,305 | 262.5 | +1,037 | +5 | +1,284 | +18 | 2,513 of 2,513 | 0 |
-| `pdc_csr` | 4,700 | 540.1 | +796 | +6 | +1,035 | +18 | 4,910 of 4,910 | 0 |
-| `pdc_dfi` | 7,253 | 930.0 | +591 | +10 | +1,034 | +14 | 7,640 of 7,640 | 0 |
-| `pdc_datapath` | 5,192 | 692.4 | +655 | +11 | +900 | +18 | 5,404 of 5,404 | 0 |
+| Unit | Commit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Nets routed | DRC |
+|---|---|---|---|---|---|---|---|---|---|
+| `pdc_map_arb` | 29f00ec | 1,521 | 184.9 | +507 | +7 | +829 | +24 | 1,676 of 1,676 | 0 |
+| `pdc_maint` | b6a11fc | 2,309 | 264.7 | +937 | +4 | +1,251 | +22 | 2,521 of 2,521 | 0 |
+| `pdc_csr` | b6a11fc | 4,700 | 540.1 | +796 | +6 | +1,035 | +18 | 4,910 of 4,910 | 0 |
+| `pdc_timing` | 403dfa6 | 9,367 | 1,216.1 | +683 | +13 | +911 | +14 | 9,572 of 9,572 | 0 |
+| `pdc_datapath` | b82faf9 | 5,290 | 701.5 | +670 | +13 | +911 | +19 | 5,500 of 5,500 | 0 |
+The units below have not been laid out from their shipped RTL.
 
-`pdc_timing` was being laid out when this README was written. The two halves
-of `pdc_axi_port` and `pdc_sched` have not been laid out.
+| Unit | Commit | Cells | Last step reached | WC setup at global route |
+|---|---|---|---|---|
+| `pdc_dfi` | b82faf9 | | placement | |
+| `pdc_axi_port_wr` | 403dfa6 | 25,160 | detailed route, unfinished | +8.6 ps |
+| `pdc_sched` | 6ae5b51 | 36,849 | detailed route, unfinished | +136.5 ps |
+| `pdc_axi_port_rd` | | | not started from the shipped RTL | |
+
+`pdc_dfi` was laid out from commit 29f00ec (7,253 cells, +591/+10/+1,034/+14
+ps, every net routed, no DRC violation) before the in-flight read tag head of
+`pdc_dfi_rd` was registered. An earlier `pdc_axi_port_rd`, before its
+sequencer was changed, reached detailed route with +51 ps of WC and +83 ps of
+BC setup slack at global route. The detailed routes above ran on a machine
+shared with CI, synthesis and other layout runs, and did not end in the time
+this revision had.
 
 `make gate` runs `dv/gate/tb_gate.sv` in Icarus Verilog on the synthesized
 netlist of the `layout` build, with the platform's ASAP7 RVT cell models and
@@ -228,12 +240,20 @@ CKE, ODT and RESET_n outputs, `dfi_init_start_o`, `apb_pready_o` and `irq_o`
 are checked to be known in every clock. The test completes the init
 handshake against a simple PHY responder, writes eight lines through each
 port and reads all sixteen back through both ports, comparing every beat. On
-the netlist of commit 643e7d1 (before the second round of age-limit rules)
-it passed in 3,232 clocks, at the reset register values. It has not been run
-on a routed netlist.
+the netlist of commit c20181a, whose RTL is the shipped RTL, it passed in
+2,454 clocks at the reset register values. It has not been run on a routed
+netlist, because the build has not been laid out whole.
 
 ## Known issues
 
+- This revision is not release 1.0, because `make pnr` has not closed for
+  the whole `layout` build. `pdc_map_arb`, `pdc_maint`, `pdc_csr`,
+  `pdc_timing` and `pdc_datapath` closed from their shipped RTL at both
+  corners with every net routed and no DRC violation. `pdc_dfi`,
+  `pdc_axi_port_wr` and `pdc_sched` were still being laid out when this
+  revision was committed, and `pdc_axi_port_rd` was not started from its
+  shipped RTL (section Layout and gate-level test). `make gate` has not been
+  run on a routed netlist for the same reason.
 - `be_wait_order` fails and is listed in `dv/tests/known_failing.txt`.
   Interface section 7.1 used to say that a request past its age limit goes
   ahead of row hits, and the test showed young row hits of a bank served while

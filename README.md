@@ -32,8 +32,9 @@ the memory clock (533 MHz).
 - Read and write queues of 8 to 32 bursts with an open-page policy, two-stage
   first-ready pick with age limits, write drain between watermarks and bank
   group alternation at tCCD_S.
-- A real-time port with strict priority, reserved queue entries and a bank
-  reservation that bounds its worst read latency.
+- A real-time port with priority, reserved queue entries and a bank
+  reservation that bound its worst read latency, while expired best-effort
+  requests and writes still get their turns.
 - Same-line write hazards resolved without blocking other ports: a write
   behind a queued write of its line is parked, and writes of one line are
   served in arrival order.

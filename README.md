@@ -216,18 +216,16 @@ laid out from its shipped RTL, with the commit each run read. Slack is in ps.
 | `pdc_csr` | b6a11fc | 4,700 | 540.1 | +796 | +6 | +1,035 | +18 | 4,910 of 4,910 | 0 |
 | `pdc_timing` | 403dfa6 | 9,367 | 1,216.1 | +683 | +13 | +911 | +14 | 9,572 of 9,572 | 0 |
 | `pdc_datapath` | b82faf9 | 5,290 | 701.5 | +670 | +13 | +911 | +19 | 5,500 of 5,500 | 0 |
+| `pdc_dfi` | b82faf9 | 7,337 | 934.3 | +936 | +3 | +1,039 | +8 | 7,728 of 7,728 | 0 |
 The units below have not been laid out from their shipped RTL.
 
 | Unit | Commit | Cells | Last step reached | WC setup at global route |
 |---|---|---|---|---|
-| `pdc_dfi` | b82faf9 | | placement | |
 | `pdc_axi_port_wr` | 403dfa6 | 25,160 | detailed route, unfinished | +8.6 ps |
 | `pdc_sched` | 6ae5b51 | 36,849 | detailed route, unfinished | +136.5 ps |
 | `pdc_axi_port_rd` | | | not started from the shipped RTL | |
 
-`pdc_dfi` was laid out from commit 29f00ec (7,253 cells, +591/+10/+1,034/+14
-ps, every net routed, no DRC violation) before the in-flight read tag head of
-`pdc_dfi_rd` was registered. An earlier `pdc_axi_port_rd`, before its
+An earlier `pdc_axi_port_rd`, before its
 sequencer was changed, reached detailed route with +51 ps of WC and +83 ps of
 BC setup slack at global route. The detailed routes above ran on a machine
 shared with CI, synthesis and other layout runs, and did not end in the time
@@ -249,12 +247,12 @@ netlist, because the build has not been laid out whole.
 
 - This revision is not release 1.0, because `make pnr` has not closed for
   the whole `layout` build. `pdc_map_arb`, `pdc_maint`, `pdc_csr`,
-  `pdc_timing` and `pdc_datapath` closed from their shipped RTL at both
-  corners with every net routed and no DRC violation. `pdc_dfi`,
-  `pdc_axi_port_wr` and `pdc_sched` were still being laid out when this
-  revision was committed, and `pdc_axi_port_rd` was not started from its
-  shipped RTL (section Layout and gate-level test). `make gate` has not been
-  run on a routed netlist for the same reason.
+  `pdc_timing`, `pdc_datapath` and `pdc_dfi` closed from their shipped RTL at
+  both corners with every net routed and no DRC violation. `pdc_axi_port_wr`
+  and `pdc_sched` were still being laid out when this revision was
+  committed, and `pdc_axi_port_rd` was not started from its shipped RTL
+  (section Layout and gate-level test). `make gate` has not been run on a
+  routed netlist for the same reason.
 - `be_wait_order` fails and is listed in `dv/tests/known_failing.txt`.
   Interface section 7.1 used to say that a request past its age limit goes
   ahead of row hits, and the test showed young row hits of a bank served while

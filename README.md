@@ -52,9 +52,10 @@ Specification" and the design in "Plasencia-DDRC Microarchitecture", both in
 2. Builds
 ---------
 
-The first four builds below are shipped and run in CI, and together they cover
-all values of all parameters. The `layout` build is the reduced build of `make
-pnr` and `make gate`.
+The first four builds below are shipped and run in CI. Together they cover
+every DQ width, device width, rank count and port count, and queue depths of 8,
+16, 24 and 32. The `layout` build is the reduced build of `make pnr` and
+`make gate`.
 
 | Build         | DQ | Device | Ranks | Queue depth | Ports |
 |---------------|----|--------|-------|-------------|-------|
@@ -124,8 +125,8 @@ outside the bound.
 -------------------
 
 The figures below were measured by `make coverage` on the shipped RTL, at the
-pins of the testbench, on seed 1 of the default build unless stated. `make
-test-sys` and `make test-cfg` run the same tests without coverage.
+pins of the testbench, on seed 1 of the default build unless stated.
+`make test-sys` and `make test-cfg` run the same tests without coverage.
 
 | Figure                                                           | Requirement                            | Measured                                        | Test                |
 |------------------------------------------------------------------|----------------------------------------|-------------------------------------------------|---------------------|
@@ -239,10 +240,10 @@ routed netlist are still open.
 - Stage 1 of the scheduler picks among a whole queue in one clock and is the
   deepest logic of the block. It is not split, because that would change the
   pipeline clocks of the microarchitecture.
-- The age bound at queue depth 4 (1,587 clocks) is not proved, because `make
-  formal-sched` stops at 124 clocks and an age can first pass the bound at step
-  1,591. It is checked in Verilator only, without real-time reads, maintenance
-  or merges ("Plasencia-DDRC Verification Plan", section 4.2).
+- The age bound at queue depth 4 (1,587 clocks) is not proved, because
+  `make formal-sched` stops at 124 clocks and an age can first pass the bound
+  at step 1,591. It is checked in Verilator only, without real-time reads,
+  maintenance or merges ("Plasencia-DDRC Verification Plan", section 4.2).
 - The proof of the timing tracker covers one small timing set. Other timing
   values are covered by the unit bench only.
 - The protocol models leave out an endless stream that starves a parked write,
@@ -264,6 +265,9 @@ routed netlist are still open.
   at the split guideline of about 600 lines of logic.
 - `make ci` on two cores runs past the half-hour aim, because its steps need
   more CPU time than two cores give in that time.
+- The shipped builds keep `ID_WIDTH`, `BUFFER_LINES` and `MERGE_SLOTS` at their
+  defaults, so their other values are neither linted nor tested at the top
+  level. Only the datapath bench runs one and two merge slots.
 - Testbench binaries are rebuilt by timestamp, so an RTL edit made during a
   build can leave a stale binary in a working tree. A fresh clone is not
   affected.

@@ -472,7 +472,7 @@ package pdc_tb_sys_tests_pkg;
   // ===========================================================================
 
   class test_target2 extends pdc_tb_sys_test;
-    localparam int unsigned Bound = 1095;
+    localparam int unsigned Bound = 1098;
 
     bit merge;
 

@@ -101,7 +101,7 @@ handshake to RVALID of the last beat.
 | Term                                        | Expression                                                                                                                                                                        | tCK  |
 |---------------------------------------------|-----------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|------|
 | Admission, pick and DFI register            | 4 controller clocks                                                                                                                                                               | 8    |
-| One maintenance window                      | CWL + 4 + tWR + tRP + tRFC + tZQCS                                                                                                                                                | 548  |
+| One maintenance window                      | max(tRAS, CWL + 4 + tWR) + tRP + tRFC + tZQCS                                                                                                                                     | 553  |
 | Maintenance handshakes of that window       | 3 controller clocks, one per PREA, REF and ZQCS                                                                                                                                   | 6    |
 | One write-to-read turnaround                | CWL + 4 + tWTR_L                                                                                                                                                                  | 23   |
 | Bank reservation grant                      | 1 controller clock                                                                                                                                                                | 2    |
@@ -112,14 +112,18 @@ handshake to RVALID of the last beat.
 | Three earlier real-time lines               | 3 x (tRC + hazard write service)                                                                                                                                                  | 765  |
 | One age holder of the bank                  | max(2 x (TurnClocks + 2), 2 x (RunClocks + 3) + tRP + tFAW + tRCD) + (tCCD_L + RL + 4 + tphy_rdlat) + 2 x (TurnClocks + 2) + (CWL + 4 + tWTR_L) + (RL + 6 - CWL) + 2 x tCCD_L + 2 | 346  |
 | One write turn against the real-time stream | 2 x (TurnClocks + 2) + CWL + 4 + tWTR_L                                                                                                                                           | 155  |
-| Total                                       |                                                                                                                                                                                   | 2190 |
+| Total                                       |                                                                                                                                                                                   | 2195 |
 
-The bound is 2190 tCK, which is 1095 controller clocks. The last two terms are
-counted once each, because an expired request takes the real-time bank at most
-once in `RT_MAX_LINES` real-time reservations and writes take one turn against
-a real-time stream at most once in `RT_MAX_LINES` lines ("Plasencia-DDRC
-Microarchitecture", sections 5.2 and 5.3). Self-refresh and mode changes are
-outside the bound.
+The bound is 2195 tCK, which is 1098 controller clocks, rounded up. The PREA
+of the maintenance window waits for tRAS after the last ACT of the rank or for
+write recovery after its last WRITE, whichever ends later. A window that falls
+between the real-time read's ACT and its CAS closes the row, and the ACT after
+the refresh then takes the place of the first one in the bank preparation. The
+last two terms are counted once each, because an expired request takes the
+real-time bank at most once in `RT_MAX_LINES` real-time reservations and
+writes take one turn against a real-time stream at most once in
+`RT_MAX_LINES` lines ("Plasencia-DDRC Microarchitecture", sections 5.2 and
+5.3). Self-refresh and mode changes are outside the bound.
 
 5. Measured results
 -------------------
@@ -133,8 +137,8 @@ pins of the testbench, on seed 1 of the default build unless stated.
 | AR handshake to ACTIVATE, idle bank                              | at most 3 clocks                       | 3 clocks on all four builds                     | `target1`           |
 | DFI valid of the last read beat to RVALID                        | 1 clock                                | 1 clock on all four builds                      | `target1`           |
 | Same, read DBI on                                                | 2 clocks                               | 2 clocks on all four builds                     | `target1`           |
-| Real-time worst read latency, three ports saturating, refresh on | at most 1095 clocks                    | 381 (seed 1), 358 (seed 2)                      | `target2`           |
-| Same, DM off with partial writes                                 | at most 1095 clocks                    | 390                                             | `target2_rmw`       |
+| Real-time worst read latency, three ports saturating, refresh on | at most 1098 clocks                    | 381 (seed 1), 358 (seed 2)                      | `target2`           |
+| Same, DM off with partial writes                                 | at most 1098 clocks                    | 390                                             | `target2_rmw`       |
 | Data bus busy, sequential 64-byte reads, map mode 1              | at least 90 percent                    | 94.3 percent                                    | `target3`           |
 | Same stream, map mode 0 (row-bank-column)                        | none                                   | 64.0 percent                                    | `target3`           |
 | Same stream, map mode 2 (XOR interleave)                         | none                                   | 94.4 percent                                    | `target3`           |

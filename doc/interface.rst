@@ -510,18 +510,19 @@ after it.
 
 Every register is 32 bits at a word offset, and address bits 1:0 are ignored.
 Bits not listed read as zero and ignore writes. A transfer whose setup phase
-fell in reset ends with PSLVERR and has no effect. It is not a refused
-access, so it leaves ``ERR_STATUS`` unchanged. A refused read returns 0. Access classes are RW
-(read and write), RO (read-only), W1C (write 1 to clear), W1S (write 1 to set,
-cleared only by reset) and WO (write only, reads 0). Static registers hold the
-DRAM and PHY setup and may be written only before ``CTRL.START`` is set, or
-while both ``STATUS.SR_ACTIVE`` and ``CTRL.SR_REQ`` are set (clearing
-``SR_REQ`` closes them during the exit from self-refresh). Dynamic registers
-may be written at any time and take effect within a few clocks. The C header
-``sw/pdc_regs.h`` gives the offset of every register and the position of every
-field outside the statistics registers. It gives the reset value of every
-register that does not reset to zero, except ``MODE``, which follows the MR5
-image, and the watermarks, which depend on ``QUEUE_DEPTH``.
+fell in reset ends with PSLVERR and has no effect. It is not a refused access,
+so it leaves ``ERR_STATUS`` unchanged. A refused read returns 0. Access
+classes are RW (read and write), RO (read-only), W1C (write 1 to clear), W1S
+(write 1 to set, cleared only by reset) and WO (write only, reads 0). Static
+registers hold the DRAM and PHY setup and may be written only before
+``CTRL.START`` is set, or while both ``STATUS.SR_ACTIVE`` and ``CTRL.SR_REQ``
+are set (clearing ``SR_REQ`` closes them during the exit from self-refresh).
+Dynamic registers may be written at any time and take effect within a few
+clocks. The C header ``sw/pdc_regs.h`` gives the offset of every register and
+the position of every field outside the statistics registers. It gives the
+reset value of every register that does not reset to zero, except ``MODE``,
+which follows the MR5 image, and the watermarks, which depend on
+``QUEUE_DEPTH``.
 
 11.2 Register map
 -----------------
@@ -598,9 +599,9 @@ bursts of CAS commands to different ranks.
 The remaining setup registers are listed below. Those marked static follow the
 static rule of section 11.1, and D is ``QUEUE_DEPTH``.
 
-==========  =============  =======  ==========  ==================================
+==========  =============  =======  ==========  ================================
 Offset      Name           Class    Reset       Fields
-==========  =============  =======  ==========  ==================================
+==========  =============  =======  ==========  ================================
 0x0C0       REF_POSTPONE   static   8           3:0 refreshes owed before a
                                                 refresh is forced, 1 to 8
 0x0C4       REF_PULLIN     static   8           3:0 refreshes issued ahead at
@@ -628,7 +629,7 @@ Offset      Name           Class    Reset       Fields
                                                 real-time port, 2 to
                                                 ``BUFFER_LINES``
 0x140 + 4n  MR0 to MR6     dynamic  see below   13:0 mode-register image A13:A0
-==========  =============  =======  ==========  ==================================
+==========  =============  =======  ==========  ================================
 
 The mode-register image resets to the values of the mode-register section of
 "Notes on the Xilinx DDR4 memory controller": MR0 0x0730 (BL8, CL 15, WR 16,

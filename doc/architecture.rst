@@ -29,37 +29,30 @@ path moves one beat per controller clock.
 2. Units
 ========
 
-The units below sit under ``pdc_top``. Every type that crosses a unit boundary
-is defined once in ``pdc_pkg``.
+The units below sit under ``pdc_top``. The types that cross a unit boundary
+are defined once in ``pdc_pkg``, except the timing holds that ``pdc_dfi``
+passes to ``pdc_timing``, which are defined in ``pdc_timing_pkg``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Contents
-   * - ``pdc_axi_port``
-     - AXI4 slave, line split, read buffer with per-ID order, write buffer,
-       B response, read statistics (one per port)
-   * - ``pdc_map_arb``
-     - port arbitration with the real-time class, admission, address map,
-       burst split, write-line hazard lookup, queue write
-   * - ``pdc_sched``
-     - read and write queues, bank table, dependencies, two-stage pick,
-       direction control, age limits, merge-slot allocation
-   * - ``pdc_timing``
-     - counters for every programmed constraint, legality per bank, command
-       and phase
-   * - ``pdc_maint``
-     - init, DFI init handshake, mode-register writes, refresh, ZQCS,
-       self-refresh, quiesce
-   * - ``pdc_datapath``
-     - write fetch, read-modify-write merge, DM mask, write DBI, read DBI,
-       read return routing
-   * - ``pdc_dfi``
-     - command encoding on two phases, write-data and read-enable timing,
-       read capture with the in-flight tag FIFO, ODT
-   * - ``pdc_csr``
-     - APB4 registers, configuration struct, status, statistics, interrupt
+================  =============================================================
+Unit              Contents
+================  =============================================================
+``pdc_axi_port``  AXI4 slave, line split, read buffer with per-ID order, write
+                  buffer, B response, read statistics (one per port)
+``pdc_map_arb``   port arbitration with the real-time class, admission, address
+                  map, burst split, write-line hazard lookup, queue write
+``pdc_sched``     read and write queues, bank table, dependencies, two-stage
+                  pick, direction control, age limits, merge-slot allocation
+``pdc_timing``    counters for every programmed constraint, legality per bank,
+                  command and phase
+``pdc_maint``     init, DFI init handshake, mode-register writes, refresh,
+                  ZQCS, self-refresh, quiesce
+``pdc_datapath``  write fetch, read-modify-write merge, DM mask, write DBI,
+                  read DBI, read return routing
+``pdc_dfi``       command encoding on two phases, write-data and read-enable
+                  timing, read capture with the in-flight tag FIFO, ODT
+``pdc_csr``       APB4 registers, configuration struct, status, statistics,
+                  interrupt
+================  =============================================================
 
 3. Unit interfaces
 ==================
@@ -228,21 +221,13 @@ With read DBI off, the datapath routes the beat to its port in the same clock
 the datapath decodes and registers the beat first, which adds one clock. The
 clocks of a beat that finds R idle are listed below.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Event
-     - Read DBI off
-     - Read DBI on
-   * - Beat valid on the DFI
-     - c
-     - c
-   * - Beat on ``rbuf_wr_*`` at the port
-     - c
-     - c + 1
-   * - RVALID
-     - c + 1
-     - c + 2
+=================================  ============  ===========
+Event                              Read DBI off  Read DBI on
+=================================  ============  ===========
+Beat valid on the DFI              c             c
+Beat on ``rbuf_wr_*`` at the port  c             c + 1
+RVALID                             c + 1         c + 2
+=================================  ============  ===========
 
 A merge READ's beats go into the merge slot, and ``merge_filled_o`` pulses in
 the clock after beat 1 is stored.
@@ -284,12 +269,6 @@ write of the MR5 image changes nothing until the next MR5 write to the DRAM.
 4.1 Ports
 ---------
 
-Each port accepts INCR and WRAP bursts of any legal length and size, narrow
-and unaligned. FIXED bursts are answered SLVERR with no memory access, and
-their W beats are consumed. AxLOCK is ignored, so an exclusive access is
-performed as a normal one and answered OKAY. AxCACHE, AxPROT and AxQOS are
-ignored.
-
 An AR is split into lines, and each line takes a read-buffer slot before its
 request is sent. An outstanding-transaction table returns data in AR order
 per ID, and out of order across IDs, interleaving only at line boundaries.
@@ -297,27 +276,23 @@ The real-time port holds at most ``cfg.rt_max_lines`` read lines outstanding.
 A WRAP burst that returns to its first line sends one request for that line.
 A write keeps the line's slot until the last visit has filled it, and a read
 delivers the line's beats in two runs from one slot, whose return visit holds
-only a record.
-W data fills write-buffer slots, one line each, and B is sent in AW order once
-every line of the burst is queued.
+only a record. W data fills write-buffer slots, one line each, and B is sent
+in AW order once every line of the burst is queued. A FIXED burst takes no
+slot and sends no line request.
 
 The read side is built from the units below.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Contents
-   * - ``pdc_axi_port_rd``
-     - AR handshake, line split, slot choice, line requests and the real-time
-       line limit
-   * - ``pdc_axi_port_rd_table``
-     - one ``rd_record_t`` per slot, per-ID links, arrival bits, choice of the
-       next waiting visit, slot release
-   * - ``pdc_axi_port_rd_seq``
-     - the visit on R, beat by beat, and the source of each beat
-   * - ``pdc_axi_port_rd_out``
-     - two-entry R queue and the R register
+=========================  ====================================================
+Unit                       Contents
+=========================  ====================================================
+``pdc_axi_port_rd``        AR handshake, line split, slot choice, line requests
+                           and the real-time line limit
+``pdc_axi_port_rd_table``  one ``rd_record_t`` per slot, per-ID links, arrival
+                           bits, choice of the next waiting visit, slot release
+``pdc_axi_port_rd_seq``    the visit on R, beat by beat, and the source of each
+                           beat
+``pdc_axi_port_rd_out``    two-entry R queue and the R register
+=========================  ====================================================
 
 Every R output is driven from the R register. The arrival bit of a beat comes
 from the DFI read-valid input late in the clock. The sequencer therefore
@@ -335,26 +310,16 @@ Both buffers are one-port RAMs behind ``pdc_ram_1p``, in two banks by beat
 parity (``pdc_axi_port_buffer``). The datapath side wins every conflict,
 because its timing is fixed by the DRAM.
 
-4.2 Address map
----------------
+4.2 Arbitration and address map
+-------------------------------
 
-The map is selected at run time through ``MAP_MODE``. Fields are packed upward
-from bit 6 in the order given below. The burst index sits in column bits
-below bit 6 at narrow DQ (address bit 5 at DQ 32, bits 5:4 at DQ 16), the bank
-group is two bits on x8, and the rank bit is present only with two ranks.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Mode
-     - Field order from bit 6 upward
-   * - Row-bank-column
-     - column, bank, bank group, row, rank
-   * - Row-column-bank (reset)
-     - bank group, bank, column, row, rank
-   * - XOR interleave
-     - as row-column-bank, then bank group xor row[BG-1:0] and bank xor
-       row[BG+1:BG]
+``map_arb`` starts at most one line per clock, and none while the bursts of
+a line are still being written. A read of the real-time port goes first.
+Best-effort reads are chosen round-robin, write lines come from the lookup
+stage of section 4.3, and a waiting write line takes the start after every
+read line. The line address is decoded with the address map of
+"Plasencia-DDRC Interface Specification", section 6, in the clock of the
+start.
 
 4.3 Hazards
 -----------
@@ -390,43 +355,32 @@ stage and is not parked. The pick fills the lookup stage from the first
 non-empty group below, so released lines are served before new ones and the
 writes of one line go on in the order of their first lookup.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Group
-     - Choice within the group
-   * - released ports
-     - oldest
-   * - waiting ports that are neither parked nor released
-     - round-robin
-   * - parked ports, only when the lookup stage is free
-     - oldest
+==================================================  =======================
+Group                                               Choice within the group
+==================================================  =======================
+released ports                                      oldest
+waiting ports that are neither parked nor released  round-robin
+parked ports, only when the lookup stage is free    oldest
+==================================================  =======================
 
 The outcome of a lookup is listed in the next table. A port is ahead of the
 line in the lookup stage when it is parked or released on the same line and
 is older.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Lookup
-     - Condition
-     - Line in the lookup stage
-   * - miss
-     - admission open, no port ahead, write stage free in the next clock
-     - moves to the write stage
-   * - miss
-     - admission open, no port ahead, write stage busy
-     - stays
-   * - miss
-     - a port is ahead, or admission stopped
-     - is released
-   * - hit
-     - admission open, no other port waits and no port is ahead
-     - stays and is presented again, so the queued write stays urgent
-   * - hit
-     - another port waits, a port is ahead, or admission stopped
-     - is parked
+======  ==================================  ===================================
+Lookup  Condition                           Line in the lookup stage
+======  ==================================  ===================================
+miss    admission open, no port ahead,      moves to the write stage
+        write stage free in the next clock
+miss    admission open, no port ahead,      stays
+        write stage busy
+miss    a port is ahead, or admission       is released
+        stopped
+hit     admission open, no other port       stays and is presented again, so
+        waits and no port is ahead          the queued write stays urgent
+hit     another port waits, a port is       is parked
+        ahead, or admission stopped
+======  ==================================  ===================================
 
 While admission is open, the pick fills the lookup stage in the clock in
 which its line is parked or released. A line that hits is held, and a line
@@ -525,56 +479,46 @@ A bank is reserved by a real-time read or by an age-expired entry, and a
 reservation is never taken from its holder. In every clock the read queue
 offers its oldest real-time read whose bank holds no reservation, and each
 queue offers its oldest expired entry while that entry's bank holds no age
-reservation. A younger expired entry is never offered in its place, because
-the queues' turns described below could then fall in phase with two banks so
-that the oldest read and write lose every contest (design review D1). The
+reservation. A younger expired entry is never offered in its place. The
 offers are registered, so a grant comes one clock after the offer. An expired
 entry takes a free bank only while no real-time read is queued for that bank.
-A rank holds at most one age reservation at a time, and when an
-expired read and an expired write could both take one rank in the same
-clock, the two queues take turns. The reservation lasts until the holder's
-CAS has issued.
+A rank holds at most one age reservation at a time, and when an expired read
+and an expired write could both take one rank in the same clock, the two
+queues take turns. The reservation lasts until the holder's CAS has issued.
 
 An expired entry stays offered while a real-time read holds its bank. In the
 clock in which the command register holds the CAS of a real-time holder, an
 expired entry offered for the same bank takes the reservation over, even when
 its rank already holds an age reservation, as long as this CAS ends at least
-the ``RT_MAX_LINES``-th real-time reservation of the bank since its last age
-grant. Every bank counts these ends in its own saturating counter, which every
-age grant of the bank clears, whether a handover or a free take.
-``RT_MAX_LINES`` is the programmed ``cfg.rt_max_lines``. When both queues
-offer the bank, they take turns. A real-time read whose bank has an age holder
-is not offered, so the real-time reads of other banks still take their banks,
-and no other expired entry can take the bank after that holder.
+the ``cfg.rt_max_lines``-th real-time reservation of the bank since its last
+age grant. Every bank counts these ends in its own saturating counter, which
+every age grant of the bank clears, whether a handover or a free take. When
+both queues offer the bank, they take turns. A real-time read whose bank has
+an age holder is not offered, so the real-time reads of other banks still
+take their banks, and no other expired entry can take the bank after that
+holder.
 
-A real-time read waits for the lines of its own bank that are ahead of it, and
-at most ``RT_MAX_LINES`` - 1 of them are queued when it is written. From its
-own queue write until its CAS, a real-time read of the bank is always queued,
-so no expired entry takes the bank freely in that time. The window holds fewer
-than ``RT_MAX_LINES`` real-time reservation ends of the bank before the read's
-own. An age holder that has the bank when the read is written cleared the
-count when it took the bank, so no handover follows it in the window, and
-without such a holder at most one handover happens in it, so the read meets
-at most one age holder in its window. The window starts at the read's own
-queue write, as the real-time bound does. Counted from the queue write of an
-older line it can hold more ends, because lines written before that one may
-still be queued. The count is kept per bank because lines of other banks
-can complete many times while the lines of one bank wait, and with one counter
-for all banks they would let every line of that bank meet an age holder.
+A real-time read meets at most one age holder between its own queue write
+and its CAS. A real-time read of the bank is queued throughout that window,
+so no expired entry takes the bank freely in it. At most
+``RT_MAX_LINES`` - 1 earlier lines of the port are queued when the read is
+written, so the window holds fewer than ``RT_MAX_LINES`` real-time
+reservation ends before the read's own. A holder that has the bank when the
+read is written cleared the count when it took the bank, so no handover
+follows it, and without such a holder at most one handover falls in the
+window. Counted from the queue write of an older line the window can hold
+more ends, so the bound counts from the read's own queue write.
 
 An offered expired entry whose bank keeps real-time reads queued takes the
 bank at the end of at most ``RT_MAX_LINES`` real-time reservations of that
-bank, counted from the last age grant of the bank, or 2 x ``RT_MAX_LINES``
-when the other queue offers the same bank and has the turn. The count only
-grows while the entry waits, and an entry that finds no real-time read queued
-takes the free bank under the rank limit, so the rule that keeps free takes
-away from banks with queued real-time reads cannot starve it. A queue offers
-one expired entry at a time, oldest first, and moves on once it is granted.
-An expired entry with k older expired entries in its queue therefore takes
-its bank after at most 2 x ``RT_MAX_LINES`` x (k + 1) real-time reservations
-of the banks concerned, where k is below ``QUEUE_DEPTH``. Free takes add the
-wait for the rank limit, and earlier holders of the same bank add their
-service.
+bank, or 2 x ``RT_MAX_LINES`` when the other queue offers the same bank and
+has the turn. An entry that finds no real-time read queued takes the free
+bank under the rank limit. A queue offers one expired entry at a time, oldest
+first, and moves on once it is granted, so an expired entry with k older
+expired entries in its queue takes its bank after at most
+2 x ``RT_MAX_LINES`` x (k + 1) real-time reservations of the banks concerned.
+Free takes add the wait for the rank limit, and earlier holders of the same
+bank add their service.
 
 The write that the holder depends on is exempt from both kinds of
 reservation. Its ACT, PRE and CAS are never stopped by the reservation, and it
@@ -613,33 +557,19 @@ PRE and ACT are allowed in either direction mode. The table below gives the
 added time in memory clocks, at the reset timings with read DBI off,
 ``TurnClocks`` = 64 and ``RunClocks`` = 32.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Expression
-     - tCK
-   * - First turn, or the run and bank preparation of the holder
-     - max(2 x (TurnClocks + 2), 2 x (RunClocks + 3) + tRP + tFAW + tRCD)
-     - 132
-   * - Merge READ and its data
-     - tCCD_L + RL + 4 + tphy_rdlat
-     - 35
-   * - Second turn
-     - 2 x (TurnClocks + 2)
-     - 132
-   * - Turnarounds
-     - (CWL + 4 + tWTR_L) + (RL + 6 - CWL)
-     - 33
-   * - CAS of the holder and of its write
-     - 2 x tCCD_L
-     - 12
-   * - Grant to the waiting real-time read
-     - 1 controller clock
-     - 2
-   * - Total
-     -
-     - 346
+==================================  ===  ======================================
+Part                                tCK  Expression
+==================================  ===  ======================================
+First turn, or holder preparation   132  max(2 x (TurnClocks + 2),
+                                         2 x (RunClocks + 3) + tRP + tFAW +
+                                         tRCD)
+Merge READ and its data             35   tCCD_L + RL + 4 + tphy_rdlat
+Second turn                         132  2 x (TurnClocks + 2)
+Turnarounds                         33   (CWL + 4 + tWTR_L) + (RL + 6 - CWL)
+CAS of the holder and of its write  12   2 x tCCD_L
+Grant to the real-time read         2    1 controller clock
+Total                               346
+==================================  ===  ======================================
 
 The real-time read then prepares its bank within the bank preparation that
 its own line already counts, as long as the write recovery after the holder's
@@ -655,66 +585,29 @@ The write service of the bound for a same-line hazard therefore includes
 2 x (``TurnClocks`` + 2) tCK, 132 at reset, for every real-time line that
 has such a write.
 
-The rank limit and the row-hit run keep short age limits from serializing the
-row changes of a rank. Without them, every bank could hold an age reservation
-at once, and each holder cut the row-hit run of its bank to one CAS, so the
-row changes of every bank were serialized. One reservation per rank alone
-still left short limits above the worst wait with no limit, and a run of
-``MinRun`` CAS alone let a holder wait for hits that could not issue.
+No bound on the best-effort wait is derived from the age limits. The rules
+make every entry progress, because expired entries take the reservations one
+at a time, a holder closes a row after a bounded run and the two directions
+take turns of bounded length, but the worst wait under an age limit can be
+longer than without one. The scheduler bench (``make unit-sched``, case "Age
+limits bound the worst wait") keeps both queues full with reads and writes
+spread over four rows of every bank and fails when a best-effort burst waits
+longer than 2,000 clocks from queue write to CAS. The worst waits it printed
+on the default build are listed below in clocks, for seed 1 of the make
+target and seeds 2 and 3 of the same binary. Each row draws its own stimulus,
+so the schedule alone moves a worst wait by more than a hundred clocks, and a
+margin between two rows is not a property of the design.
 
-The limits were chosen by measurement, and no bound on the best-effort wait is
-derived from them. The rules make every entry progress, because expired
-entries take the reservations one at a time, a holder closes a row after a
-bounded run and the two directions take turns of bounded length. They do not
-make the worst wait under an age limit as short as the worst wait without one.
-The scheduler's unit testbench keeps both queues full with reads and writes
-spread over four rows of every bank and prints the worst wait from queue write
-to CAS of a best-effort burst. The table below gives that wait on the default
-build for seeds 1 to 3, in clocks, on the RTL of this revision. No wait
-reaches a limit of 4095, so the last row is the worst wait with no age limit.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Read and write age limits (clocks)
-     - Seed 1
-     - Seed 2
-     - Seed 3
-   * - 256 and 512 (reset)
-     - 489
-     - 539
-     - 566
-   * - 0 and 0
-     - 611
-     - 522
-     - 498
-   * - 1 and 1
-     - 485
-     - 564
-     - 580
-   * - 4095 and 0
-     - 660
-     - 651
-     - 768
-   * - 0 and 4095
-     - 548
-     - 533
-     - 526
-   * - 4095 and 4095
-     - 562
-     - 532
-     - 621
-
-Each row draws its own stimulus, which follows the queue room, so the schedule
-alone moves a worst wait by more than a hundred clocks. Changes elsewhere in
-the scheduler move it as well. On seed 2 the limits 4095 and 0 gave 876 clocks
-against 641 with no limit before the handover, 765 against 804 before the
-offer rule of design review D1, and now give 651 against 532. A margin between
-two rows is therefore not a property of the design. The testbench fails when
-any entry of any row waits longer than 2,000 clocks, the progress bound of its
-random tests, and an age limit that let one direction keep its mode for as
-long as the other direction's limit would exceed it (finding B4 of the design
-review).
+==================================  ======  ======  ======
+Read and write age limits (clocks)  Seed 1  Seed 2  Seed 3
+==================================  ======  ======  ======
+256 and 512 (reset)                 489     539     566
+0 and 0                             611     522     498
+1 and 1                             485     564     580
+4095 and 0                          660     651     768
+0 and 4095                          548     533     526
+4095 and 4095 (no wait reaches it)  562     532     621
+==================================  ======  ======  ======
 
 5.3 Direction and write drain
 -----------------------------
@@ -732,9 +625,8 @@ described below. An age-expired read ends write mode after at most
 ``WriteBurstLimit`` WRITEs, and expired reads and expired writes then take
 turns, so neither direction starves. While an entry of one direction is past
 its age limit, every entry of the other direction that may use its bank (a
-read also needs its dependency settled) claims turns as an expired entry does,
-because the expired direction would otherwise keep its mode for as long as the
-other direction's limit. Write mode also ends after ``TurnClocks`` (64) clocks
+read also needs its dependency settled) claims turns as an expired entry does.
+Write mode also ends after ``TurnClocks`` (64) clocks
 while an expired read waits, because a write turn may have no WRITE it can
 issue, and a read turn is bounded the same way. ``WriteBurstLimit`` is 16. A
 real-time read counts as eligible only when its dependency is settled and no
@@ -762,21 +654,13 @@ its port, so at most one such turn falls between its AR and its CAS. The
 table below gives the term that this turn adds to the real-time bound, in
 memory clocks at the reset timings.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Expression
-     - tCK
-   * - Write turn
-     - 2 x (TurnClocks + 2)
-     - 132
-   * - Write-to-read turnaround
-     - CWL + 4 + tWTR_L
-     - 23
-   * - Total
-     -
-     - 155
+========================  ====================  ===
+Part                      Expression            tCK
+========================  ====================  ===
+Write turn                2 x (TurnClocks + 2)  132
+Write-to-read turnaround  CWL + 4 + tWTR_L      23
+Total                                           155
+========================  ====================  ===
 
 The read-to-write turnaround at the start of the turn is counted in its
 ``TurnClocks``. The real-time holder prepares its bank during the turn,
@@ -797,14 +681,12 @@ in it. A turn serves up to ``WriteBurstLimit`` WRITEs, and fewer when
 ``TurnClocks`` ends it, so a write waits for its age limit and then for one
 such interval per turn that it needs.
 
-The scheduler's unit testbench streams real-time reads to two banks with four
-always queued, while 24 writes to two other banks pass an age limit of 64
-clocks. Every write must issue within its age limit and, for each of three
-turns, four real-time lines of 80 clocks and one turn with its turnarounds
-(1,264 clocks). The printed worst write wait is 148 clocks on seeds 1 to 3 of
-the default build and 108 clocks on the build with DQ 16, x8 devices, two
-ranks and queue depth 8. With the earlier direction control the same case
-leaves 18 of the 24 writes unissued on seed 1 of the default build.
+The scheduler bench (``make unit-sched``, case "Writes behind a real-time
+stream") streams real-time reads to two banks with four always queued, while
+24 writes to two other banks pass an age limit of 64 clocks. Every write must
+issue within its age limit and, for each of three turns, four real-time lines
+of 80 clocks and one turn with its turnarounds (1,264 clocks). The worst
+write wait it printed is 148 clocks on seeds 1 to 3 of the default build.
 
 With DM off, a partial write first issues a merge READ into a free merge slot,
 in either mode, then its WRITE once the old data is in the slot. A write of
@@ -821,22 +703,17 @@ joined the top class can still lose its slot once.
 
 The tracker keeps a counter per constraint and target, listed below.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Scope
-     - Constraints
-   * - bank
-     - tRCD, tRAS, tRC, tRP, tRTP, write recovery (CWL + 4 + tWR)
-   * - bank group
-     - tCCD_L, tRRD_L, write-to-read (CWL + 4 + tWTR_L)
-   * - rank
-     - tCCD_S, tRRD_S, write-to-read (CWL + 4 + tWTR_S), four-activate window,
-       tRFC, tZQCS, tZQinit, tMOD, tMRD, tXS, tXSDLL or tDLLK before a READ,
-       tCKESR, the largest tRAS, tRTP and write recovery of its banks for
-       PREA, tRP of its last PRE or PREA
-   * - data bus
-     - read-to-write (RL + 4 + 2 - CWL), rank switch (tRTRS)
+==========  ===================================================================
+Scope       Constraints
+==========  ===================================================================
+bank        tRCD, tRAS, tRC, tRP, tRTP, write recovery (CWL + 4 + tWR)
+bank group  tCCD_L, tRRD_L, write-to-read (CWL + 4 + tWTR_L)
+rank        tCCD_S, tRRD_S, write-to-read (CWL + 4 + tWTR_S), four-activate
+            window, tRFC, tZQCS, tZQinit, tMOD, tMRD, tXS, tXSDLL or tDLLK
+            before a READ, tCKESR, the largest tRAS, tRTP and write recovery of
+            its banks for PREA, tRP of its last PRE or PREA
+data bus    read-to-write (RL + 4 + 2 - CWL), rank switch (tRTRS)
+==========  ===================================================================
 
 RL is CL, or CL + 2 with read DBI. An MR0 write with bit A8 set loads the
 rank's READ hold with tDLLK.
@@ -890,35 +767,55 @@ answers exact at every accepted value.
 7. Maintenance
 ==============
 
-After reset the DRAM is held in reset with CKE low until software sets
-``CTRL.START``. The maintenance unit then runs the DFI init handshake, keeps
-RESET_n low for ``T_INIT_RESET``, releases it, waits ``T_INIT_CKE``, raises
-CKE and waits tXPR. It writes MR3, MR6, MR5, MR4, MR2, MR1 and MR0, each to
-every rank and each followed by tMOD, issues ZQCL to every rank and waits the
-longer of tZQinit and tDLLK before it sets ``STATUS.INIT_DONE``. Every wait
-counts memory clocks, two per clock.
+``pdc_maint`` is one sequencer that runs the init, refresh, quiesce and
+self-refresh sequences of "Plasencia-DDRC Interface Specification", section
+10, and a refresh unit (``pdc_maint_refresh``) that keeps the refresh count of
+each rank. Every wait counts memory clocks, two per clock. The handshake with
+the scheduler is registered, so each step of a sequence starts one clock after
+the scheduler accepted the previous command. After init every REF, MRS and
+SRE is preceded by PREA to its rank.
 
-Each rank owes one refresh per tREFI. A refresh is issued early while the rank
-has no queued request, up to the pull-in limit, and otherwise postponed up to
-the postpone limit, where it becomes forced. An early refresh starts only in a
-clock in which its PREA is legal, because a pending maintenance command stops
-every row command of the scheduler and would hold the other rank's traffic
-for up to tRFC. Every refresh blocks the rank and
-then issues PREA and REF. ZQCS follows a refresh of the same rank once
-``ZQCS_INTERVAL`` refreshes have passed. In the run state a forced refresh
-goes ahead of a quiesce, and a quiesce ahead of an early refresh. A forced
-refresh is also taken during the drain of a quiesce.
+The refresh count of a rank is signed. It grows by one at each tREFI tick and
+falls by one at each REF, so a negative count is a pulled-in credit. A refresh
+is forced at the postpone limit (eight with refresh disabled), and requested
+while refresh is enabled, the rank is idle and the count is above minus the
+pull-in limit. A requested refresh starts only in a clock in which its PREA is
+legal, because a pending maintenance command stops every row command of the
+scheduler and would hold the other rank's traffic for up to tRFC. SRE clears a
+positive count and keeps a credit. The tREFI timer reloads from three
+registered values, tREFI - 2, tREFI - 1 and tREFI, chosen by what is left in
+the timer at the tick, so no adder sits in front of it. The ZQCS due flag of a
+rank is registered and is computed ahead for each next count.
 
-A mode-register write goes through a quiesce: admission stops, the queues and
-the in-flight reads drain, the ranks are blocked, PREA is issued to every
-rank, the register is written to every rank, tMOD passes, the data modes
-switch and admission restarts. Self-refresh is entered the same way after the
-drain, with every owed refresh and due ZQCS issued after the PREAs and then
-SRE to every rank. It is left when ``CTRL.SR_REQ`` clears, with SRX to every
-rank. While both are pending, the mode-register write is served first.
+In the run state a forced refresh goes ahead of a quiesce, and a quiesce
+ahead of an idle-rank refresh. A forced refresh is also taken during the
+drain of a quiesce. The drain waits for ``queues_empty_o`` and the in-flight
+read FIFO only after a guard of seven clocks, because a line whose split has
+begun is still being written into the queue and the flags are registered
+(section 4.3).
 
-The handshake with the scheduler is registered, so each step of a sequence
-starts one clock after the scheduler accepted the previous command. The tREFI
-timer reloads from three registered values, tREFI - 2, tREFI - 1 and tREFI,
-chosen by what is left in the timer at the tick, so no adder sits in
-front of it. The ZQCS due flag of a rank is registered as well.
+8. Budgets
+==========
+
+The pipeline below gives the target of "AR handshake to ACTIVATE in at most
+3 clocks" for a read to an idle bank. Clock 1 holds no hazard compare and no
+ranking. The compare with the write queue runs in clock 2 beside the ACT
+choice and only sets the dependency of the new entry.
+
+=====  ========================================================================
+Clock  Stage
+=====  ========================================================================
+0      AR handshake
+1      line request, arbitration, address map and queue request, closed-bank
+       lookup into the scheduler's allocation register
+2      ACT-only candidate chosen by stage 2 with ``legal_now``, queue write
+       with the settled dependency and row-hit bit
+3      ACTIVATE on the DFI
+=====  ========================================================================
+
+A returned beat reaches RVALID one clock after its DFI valid, or two with
+read DBI (section 3.6). One line starts per clock and a burst holds the data
+bus for two clocks, so admission has twice the bus rate. The terms of the
+real-time bound that the scheduler adds are the age holder's service of
+section 5.2 and the write turn of section 5.3. The README derives the whole
+bound from the reset timings.

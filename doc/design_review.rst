@@ -7,14 +7,16 @@ Plasencia-DDRC Design Review
 
 The plan was reviewed before design work by working concrete cases through
 it: operations that meet on the same state, full queues, errors and resets in
-mid-operation, and its timing and latency budgets. Every finding below was
-shown with a failing case and the plan was changed. The last column names the
-test or run that exercises the case in this project.
+mid-operation, and its timing and latency budgets. Every later change of the
+architecture was reviewed in the same way. Each finding below was shown with
+a failing case, and the last column names the test or run of this project
+that exercises the case. Unit bench cases are named as ``make unit-<unit>``
+prints them.
 
 1.1 First review
 ----------------
 
-The findings of the first review are listed below.
+The findings of the review of the plan are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -33,14 +35,14 @@ The findings of the first review are listed below.
      - high
      - A command on phase q loads T + q - 2, and phase p is legal when the
        counter is at most p.
-     - ``unit-timing`` (phase-1 READ stream); system test ``r1``; ``target3``
+     - ``unit-timing`` (phase-1 READ stream), ``r1``, ``target3``
    * - R2
      - A WRITE to one bank group is followed two clocks later by a READ to
        the other, which passes tWTR_S = 3 although the DRAM needs
        CWL + 4 + tWTR_S = 18 clocks.
      - high
      - Write-to-read counters load CWL + 4 + tWTR_S or tWTR_L.
-     - ``unit-timing``; system test ``r2``; device model write-to-read check
+     - ``unit-timing``, ``r2``, device model tWTR check
    * - R3
      - PRE to bank b issues in clock t while a read of the old row is written
        into the queue. The entry copies row-hit = 1 from the bank table and
@@ -48,7 +50,7 @@ The findings of the first review are listed below.
      - high
      - An entry written in the clock of a row command to its bank takes its
        row-hit bit from that command.
-     - ``unit-sched`` case "R3 stale row hit"; pick model (``make model``)
+     - ``unit-sched`` case "R3 stale row hit", pick model (``make model``)
    * - R4
      - A real-time read depends on an urgent write. Urgency starts write
        mode, the waiting real-time read ends it at once, the write never
@@ -63,7 +65,8 @@ The findings of the first review are listed below.
        never falls to the low watermark.
      - high
      - Merge READs are eligible in either mode.
-     - ``unit-sched`` case "R5 merge READs in both modes"; system tests ``partial_race``, ``target2_rmw``
+     - ``unit-sched`` case "R5 merge READs in both modes", ``partial_race``,
+       ``target2_rmw``
    * - R6
      - Four DQ 16 bursts of one line expire together and each blocks the
        others' CAS, or an expired read blocks the CAS of the write it depends
@@ -80,7 +83,7 @@ The findings of the first review are listed below.
      - While the real-time read needs its bank, no other entry issues ACT or
        CAS to that bank, and the real-time read is exempt from the age
        reservation.
-     - ``unit-sched`` case "R7 real-time preparation"; ``target2``
+     - ``unit-sched`` case "R7 real-time preparation", ``target2``
    * - R8
      - k partial writes to one line each need a merge READ and a WRITE in
        opposite modes, about 43 clocks each, and a real-time read of that
@@ -88,41 +91,40 @@ The findings of the first review are listed below.
      - high
      - At most one write per line is queued. A second write stays unanswered
        in its port buffer and makes the queued one urgent.
-     - ``unit-map_arb`` (lookup hold, one queued write per line); hazard model (``make model``)
+     - ``unit-map_arb`` case ``test_hold``, hazard model (``make model``)
    * - R9
      - Arbitration, map, a 32-entry compare and reduce and a stage-1 ranking
        in clock 1 of target 1 add to about 22 logic levels, about 2.9 ns
        against 1.875 ns.
      - high
-     - Clock 1 writes the queue and looks up the closed-bank bit only. Stage
-       2 takes the new entry as an ACT-only candidate in clock 2 while the
-       hazard reduce settles.
-     - ``unit-sched`` case "R9 ACT in clock 2"; ``target1`` (AR to ACTIVATE)
+     - Clock 1 writes the queue request and looks up the closed-bank bit
+       only. Stage 2 takes the new entry as an ACT-only candidate in clock 2
+       while the hazard reduce settles.
+     - ``unit-sched`` case "R9 ACT in clock 2", ``target1``
    * - R10
      - Six refreshes owed and the postpone limit lowered to 2 at run time
        force four refreshes back to back, which breaks the single
        maintenance window of the real-time bound.
      - medium
      - The refresh limits are static registers.
-     - system test ``r10``; ``unit-csr`` (static registers refused while running)
+     - ``r10``, ``unit-csr`` (static writes refused while running)
    * - R11
      - A run-time MR0 write with the DLL-reset bit set restarts admission
        after tMOD, and a READ follows 30 clocks later, long before tDLLK.
      - medium
-     - An MR0 write with bit 8 set loads the rank's READ block with tDLLK.
-     - system test ``r11``; device model tDLLK check
+     - An MR0 write with bit 8 set loads the rank's READ hold with tDLLK.
+     - ``r11``, device model tDLLK check
    * - R12
      - tREFI 8324 at 0.9375 ns is 7803.75 ns, over the 7.8 us maximum, and
        tWR 18 and tRTP 9 divide the MR0 clock fields by tCK a second time.
      - medium
      - Reset values tREFI 8320, tWR 16 and tRTP 8.
-     - top-level test ``reg_access``; ``unit-csr`` reset values
+     - ``reg_access``, ``unit-csr`` (reset value of every register)
 
 1.2 Second review
 -----------------
 
-A second reading of the plan found the cases below. They are numbered S1 to
-S6.
+A second reading of the plan found the cases below.
 
 .. list-table::
    :header-rows: 1
@@ -175,7 +177,8 @@ S6.
      - high
      - The reservation lasts until the holder's CAS has issued and bars
        other entries' PRE too, except the write the holder depends on.
-     - ``unit-sched`` case "Rule 5 reservation with its write"; system test ``refresh_drain``
+     - ``unit-sched`` case "Rule 5 reservation with its write",
+       ``refresh_drain``
    * - S6
      - The real-time port issues eight single-line reads to eight rows of one
        bank. The eighth waits about 7 x tRC, and the bound counts each term
@@ -183,14 +186,14 @@ S6.
      - high
      - The real-time port holds at most ``RT_MAX_LINES`` lines in flight,
        and the bound adds the service of the earlier lines.
-     - ``target2`` (four real-time lines in flight); ``unit-axi_port`` real-time line limit
+     - ``target2``, ``unit-axi_port`` case "real-time outstanding line
+       limit"
 
 1.3 Review of write parking
 ---------------------------
 
 Parking a same-line write outside the arbiter (architecture section 4.3)
-changed the architecture, so the change was reviewed in the same way before
-its RTL was accepted. The findings are numbered A1 to A3.
+changed the architecture and was reviewed before its RTL was accepted.
 
 .. list-table::
    :header-rows: 1
@@ -211,7 +214,7 @@ its RTL was accepted. The findings are numbered A1 to A3.
      - Writes of one line are served in arrival order. A line that finds an
        older parked or released write of its line parks behind it, and
        released ports are picked first, oldest park first.
-     - ``unit-map_arb`` case ``test_park_order``; hazard model switch
+     - ``unit-map_arb`` case ``test_park_order``, hazard model switch
        ``PARK_ORDER`` (counterexample 10)
    * - A2
      - A line held in the lookup stage when a quiesce stops admission moves
@@ -223,8 +226,8 @@ its RTL was accepted. The findings are numbered A1 to A3.
        in the write stage that has not started is returned to its port. A
        split already started finishes within the maintenance unit's drain
        guard.
-     - ``unit-map_arb`` case ``test_stop_held``; system tests
-       ``quiesce_sr`` and ``quiesce_mrs``
+     - ``unit-map_arb`` case ``test_stop_held``, ``quiesce_sr``,
+       ``quiesce_mrs``
    * - A3
      - The lookup as written compared the queue entries and the write stage
        only. A line whose last burst sits in the scheduler's allocation
@@ -232,18 +235,20 @@ its RTL was accepted. The findings are numbered A1 to A3.
      - low
      - The allocation register is named in the lookup. The RTL already
        compared it.
-     - ``unit-map_arb`` case ``test_in_split`` (lookup offsets up to the
-       clock after the last burst)
+     - ``unit-map_arb`` case ``test_in_split``
 
 1.4 Review of the age limits
 ----------------------------
 
-The expiry rules were changed to keep short age limits from serializing the
-row changes of a rank. A rank holds at most one age reservation, and a holder
-closes a row only after a short run of row hits (architecture section 5.2).
-The change was
-reviewed in the same way, together with the pipelined stage 2 it runs on.
-The findings are numbered B1 to B8.
+The expiry rules were changed so that short age limits no longer serialize
+the row changes of a rank. Before the change every bank could hold an age
+reservation at once, and each holder cut the row-hit run of its bank to one
+CAS. One reservation per rank alone still left short limits above the worst
+wait with no limit, and a run of ``MinRun`` CAS alone let a holder wait for
+hits that could not issue. A rank therefore holds at most one age
+reservation, and a holder closes a row only after a short run of row hits
+(architecture section 5.2). The change was reviewed together with the
+pipelined stage 2 it runs on.
 
 .. list-table::
    :header-rows: 1
@@ -259,8 +264,8 @@ The findings are numbered B1 to B8.
        depends on is stopped by the row-hit run, as the text exempted that
        write from real-time reservations only. Neither can go on.
      - high
-     - The text now exempts the holder's dependency from both kinds of
-       reservation, as the RTL already did.
+     - The holder's dependency is exempt from both kinds of reservation, as
+       the RTL already did.
      - ``unit-sched`` case "Expired read with its write on a served row"
    * - B2
      - An age holder may not close a row while entries hit it, but the only
@@ -279,7 +284,7 @@ The findings are numbered B1 to B8.
      - A holder and its dependency take a filled slot from any write outside
        the top class, as the RTL already did.
      - ``unit-sched`` case "Expired holder takes a slot from an expired
-       write"; a copy with the narrower rule hangs in it
+       write"
    * - B4
      - With the write age limit 0 and the read limit 4095 every write is
        expired, write mode never ends at the low watermark, and a read waits
@@ -287,21 +292,20 @@ The findings are numbered B1 to B8.
      - medium
      - While an entry of one direction is expired, every free entry of the
        other direction claims direction turns as an expired one does.
-     - ``unit-sched`` case "Age limits bound the worst wait" with the pairs
-       4095/0 and 0/4095; system test ``be_wait``
+     - ``unit-sched`` case "Age limits bound the worst wait" (pairs
+       4095/0 and 0/4095), ``be_wait``
    * - B5
      - Real-time reads that keep one bank reserved without a gap hold back
        every best-effort entry of that bank, past its age limit.
      - medium
-     - Not fixed in this review. The handover of section 1.5 fixed it
-       later.
-     - cases C1 to C9 of section 1.5
+     - Left open by this review and fixed by the handover of section 1.5.
+     - cases C1 to C9
    * - B6
      - The pick model still models the per-bank reservation and no
        registered stage 2, so its result covers neither change.
      - medium
-     - Fixed later. The pick model now holds one age reservation per rank,
-       the row-hit run and the registered stage 2 ("Plasencia-DDRC Protocol
+     - The pick model was brought up to one age reservation per rank, the
+       row-hit run and the registered stage 2 ("Plasencia-DDRC Protocol
        Models", section 3.2), with a run of one CAS.
      - pick model (``make model``)
    * - B7
@@ -310,7 +314,8 @@ The findings are numbered B1 to B8.
      - low
      - The gates are stated against what stage 1 sees, with the first clock
        and the largest run (five CAS).
-     - ``unit-sched`` reservation cases
+     - ``unit-sched`` cases "R7 real-time preparation" and "Row hits ahead
+       of an age holder"
    * - B8
      - The measurement table did not support the claim, because its
        differences were within the spread of the schedule alone.
@@ -322,11 +327,10 @@ The findings are numbered B1 to B8.
 1.5 Best-effort wait behind real-time reservations
 --------------------------------------------------
 
-Finding B5 was left open by the review of section 1.4 and has since been
-fixed by a handover of the bank from a real-time holder to an expired entry
-(architecture section 5.2). The handovers were later spaced to limit their
-cost to the real-time bound. The failing case and the cases that the fix had
-to settle are listed below. They are numbered C1 to C9.
+Finding B5 was fixed by a handover of the bank from a real-time holder to an
+expired entry (architecture section 5.2), and the handovers were then spaced
+to limit their cost to the real-time bound. The failing case and the cases
+that the fix had to settle are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -349,7 +353,7 @@ to settle are listed below. They are numbered C1 to C9.
        and takes the bank in the clock of the real-time CAS. The queues take
        turns when both offer the bank.
      - ``unit-sched`` case "B5 expired entries behind a real-time stream",
-       which fails on the earlier RTL
+       which failed before the fix
    * - C2
      - In C1 an expired write of another bank, which cannot issue, holds
        the age reservation of the rank. The expired entries of bank 1 cannot
@@ -367,8 +371,8 @@ to settle are listed below. They are numbered C1 to C9.
      - high
      - A real-time read whose bank has an age holder is not offered, so the
        younger read takes its bank and issues.
-     - ``unit-sched`` case "Random traffic, DM off" on seed 2, which hung
-       without the fix
+     - ``unit-sched`` case "Random traffic, DM off", which hung before the
+       fix on seed 2. ``make unit-sched`` runs seed 1 only
    * - C4
      - With C3 fixed, the waiting real-time read is offered again two clocks
        after the age holder's CAS. Another expired entry of the bank can be
@@ -398,8 +402,8 @@ to settle are listed below. They are numbered C1 to C9.
        reservation end since its last age grant, so the window meets one
        age holder in all. ``target2`` then measured 337 clocks on seed 1.
      - ``unit-sched`` cases "B5 expired entries behind a real-time stream"
-       and "B5 expired entries behind a sparse real-time stream", which check
-       the spacing and the best-effort wait. ``target2``, ``target2_rmw``
+       and "B5 expired entries behind a sparse real-time stream",
+       ``target2``, ``target2_rmw``
    * - C7
      - The fix of C6 with one count for all banks. Three lines of one bank
        wait behind age holders while the fourth line slot carries reads of
@@ -410,8 +414,7 @@ to settle are listed below. They are numbered C1 to C9.
      - high
      - The count is kept per bank and is cleared by a free take as well as
        by a handover.
-     - ``unit-sched`` case "C7 handover count per bank", which builds the
-       failing case and a free take before the first line. It fails on a
+     - ``unit-sched`` case "C7 handover count per bank", which fails on a
        copy of the RTL with one count for all banks and on a copy whose
        count a free take leaves
    * - C8
@@ -422,10 +425,8 @@ to settle are listed below. They are numbered C1 to C9.
      - medium
      - None in the RTL. The hazard write service term of the bound adds one
        read turn.
-     - ``unit-sched`` case "C8 hazard write behind a read turn", which
-       queues the real-time read as a read turn starts, holds the write's
-       wait to one read turn and fails on a copy of the RTL with a longer
-       read turn. ``target2_rmw`` measures the real-time latency
+     - ``unit-sched`` case "C8 hazard write behind a read turn", which fails
+       on a copy of the RTL with a longer read turn. ``target2_rmw``
    * - C9
      - A real-time port keeps its lines in flight to a bank other than that
        of the queued writes. A real-time read is eligible in nearly every
@@ -436,8 +437,8 @@ to settle are listed below. They are numbered C1 to C9.
        an expired write or a write queue at the high watermark takes one
        write turn that the real-time read does not end. The real-time bound
        adds one turn, 155 tCK (architecture section 5.3).
-     - ``unit-sched`` case "Writes behind a real-time stream", which fails
-       on the earlier RTL. Third phase of ``rt_bank_stream``
+     - ``unit-sched`` case "Writes behind a real-time stream", which failed
+       before the fix, phase "other bank" of ``rt_bank_stream``
 
 1.6 Age offers of younger entries
 ---------------------------------
@@ -470,4 +471,48 @@ architecture section 5.2.
      - A queue offers only its oldest expired entry, and not while an age
        holder has that entry's bank.
      - ``make formal-sched-sim``, both directed patterns of the age-bound
-       testbench, which starve an entry on the earlier RTL
+       testbench
+
+1.7 Read return and idle-rank refresh
+-------------------------------------
+
+Two changes of the plan in the shipped RTL were reviewed from the RTL. The
+plan captured read data in a register at the DFI boundary and drove R from
+it, and issued an early refresh whenever a rank was idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - Beat 0 of a burst meets an idle R channel and is driven from the
+       shared capture register in clock c + 1. The master holds RREADY low,
+       and beat 1, which the PHY cannot be stopped from sending, arrives in
+       c + 1 and overwrites the capture register, so RDATA changes while
+       RVALID is high.
+     - high
+     - No capture register. The beat is steered by a registered head tag in
+       its DFI clock into the port's read buffer and, when it is next on R,
+       into the port's own R register behind a two-entry R queue, so RVALID
+       still rises in c + 1 (architecture section 3.6).
+     - ``unit-axi_port`` cases "last beat on R in the clock after its
+       arrival" and "random round" with slave backpressure,
+       ``backpressure``, ``target1``, assertion ``RStable``
+   * - E2
+     - Two ranks. Rank 1 is idle and pulls in refreshes while rank 0
+       carries traffic. The PREA of rank 1's next early refresh is held for
+       tRFC after its last REF, and a pending maintenance command stops every
+       row command of the scheduler, so rank 0 gets no ACT or PRE for up to
+       eight times tRFC, well past the single maintenance window of the
+       real-time bound.
+     - high
+     - An early refresh starts only in a clock in which its PREA is legal
+       (architecture section 7). A forced refresh still waits, and holds
+       row commands for tRFC when it follows another REF of its rank.
+     - none. ``ref_idle`` and the refresh case of ``unit-dfi`` check the
+       pull-in of an idle rank but not the traffic of the other rank

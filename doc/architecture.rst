@@ -463,13 +463,14 @@ two clocks before it. The row choice does not wait for the CAS choice of the
 same clock. A row winner whose bank has a CAS candidate is dropped for the
 clock instead, so the CAS and the row command go to different banks.
 
-Candidates rank by class: the top class, entries past their age limit, row
-hits, then age. The top class holds every real-time read, every reservation
-holder, and the write that either of them depends on. Stage 2 prefers a CAS to
-a bank group other than that of the last CAS, so a stream alternating bank
-groups runs at tCCD_S.
+Stage 1 ranks the entries of a group by class, the top class first, then
+entries past their age limit, then age, and a CAS candidate is always a row
+hit. The top class holds every real-time read, every reservation holder, and
+the write that either of them depends on. Stage 2 ranks the group candidates
+by the same two classes, then prefers a CAS to a bank group other than that of
+the last CAS, so a stream alternating bank groups runs at tCCD_S. Equal
+candidates in stage 2 take turns, so no bank is starved among them.
 
-Equal candidates in stage 2 take turns, so no bank is starved among them.
 The reservation and bank summary flags lag the bank table by one to two
 clocks, and the bank table lags the choice by one. A new entry joins its queue
 in clock 2, after its ACT-only offer, so a row hit can have its first CAS in

@@ -190,17 +190,18 @@ inside a line and wraps back to it visits that line twice and reads it from
 the DRAM once. In a narrow read the active byte lanes of each beat carry the
 data, and the other lanes are undefined.
 
-Each port can hold ``BUFFER_LINES`` read lines in flight. The real-time port
-(``RT_PORT``) holds at most ``RT_MAX_LINES`` read lines in flight, counted
-from the clock in which the line enters the read queue to the last beat of
-the line on R, and stalls further lines until one completes. The return visit
-of a WRAP read to its first line is not counted again. A WRAP read that wraps
-back into its first line holds that line while it visits the next one, so
-``RT_MAX_LINES`` is at least 2. A read line of any other port enters the read
-queue only if at least ``RT_RESERVE`` entries stay free after it. With the
-real-time class disabled, or with ``RT_PORT`` naming a port that the build
-does not have, no port is real-time and the reserve applies to every read
-line.
+Each port can hold ``BUFFER_LINES`` read lines in flight, where the return
+visit of a WRAP read to its first line takes a buffer line of its own. The
+real-time port (``RT_PORT``) holds at most ``RT_MAX_LINES`` read lines in
+flight, counted from the clock in which the line enters the read queue to the
+last beat of the line on R, and stalls further lines until one completes. The
+return visit of a WRAP read to its first line is not counted again. A WRAP
+read that wraps back into its first line holds that line while it visits the
+next one, so ``RT_MAX_LINES`` is at least 2. A read line of any other port
+enters the read queue only if at least ``RT_RESERVE`` entries stay free after
+it. With the real-time class disabled, or with ``RT_PORT`` naming a port that
+the build does not have, no port is real-time and the reserve applies to every
+read line.
 
 A real-time stream holds writes back only for a bounded time. Once a write
 has passed ``WR_AGE_LIMIT``, or the write queue holds at least ``WQ_HIGH``

@@ -319,11 +319,12 @@ free bank only while no real-time read of that bank is queued and its rank
 holds no other age reservation. Otherwise it is handed the bank when a
 real-time read of the bank issues, at most once in every ``RT_MAX_LINES``
 real-time reads of the bank, and a rank holds a second age reservation only
-through such a handover. While the request holds the bank, other
-requests open and close no row there, and at most five row hits of the open
-row go ahead of it. Real-time reads of its bank may still go first, but once
-the request is the oldest past its limit in its direction, at most
-2 x ``RT_MAX_LINES`` real-time reads of its bank take the bank before it.
+through such a handover. While the request holds the bank, no other request
+opens or closes a row there, except a write that the request depends on, and
+at most five row hits of the open row go ahead of it. Real-time reads of its
+bank may still go first, but once the request is the oldest past its limit in
+its direction, at most 2 x ``RT_MAX_LINES`` real-time reads of its bank take
+the bank before it.
 
 7.2 Mode changes, refresh and self-refresh with traffic
 -------------------------------------------------------

@@ -516,3 +516,29 @@ it, and issued an early refresh whenever a rank was idle.
        row commands for tRFC when it follows another REF of its rank.
      - none. ``ref_idle`` and the refresh case of ``unit-dfi`` check the
        pull-in of an idle rank but not the traffic of the other rank
+
+1.8 Real-time bound
+-------------------
+
+The derivation of the real-time bound in the README was checked term by term
+against the timing tracker. The finding below changed one term.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A refresh of the rank becomes forced in the clock of an ACT to the
+       rank. Its PREA waits tRAS (36 tCK) after that ACT, but the maintenance
+       window of the bound counted only write recovery (CWL + 4 + tWR,
+       31 tCK) before the PREA, so the bound was 5 tCK short.
+     - low
+     - The window counts max(tRAS, CWL + 4 + tWR) before the PREA, and the
+       bound is 1098 clocks.
+     - ``target2`` and ``target2_rmw`` against the corrected bound. No test
+       forces a refresh in the clock of an ACT.

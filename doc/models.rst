@@ -277,17 +277,18 @@ commands.
 4.1 Results
 -----------
 
-The runs below end with no error. Each verifier ran on two threads of a
-shared eight-core machine, the pick runs under a load average above 20, so
-the times are longer than on an idle machine.
+The runs below end with no error, and both pick runs reach both cover
+properties. Each verifier ran on two threads of a shared eight-core machine,
+the pick runs under a load average above 20, so the times are longer than on
+an idle machine.
 
-=================  ==============  ==========  ===========  =====  ============
-Run                Target          States      Rules fired  Time   Covers hit
-=================  ==============  ==========  ===========  =====  ============
-``pdc_hazard``     ``make model``  4,376,941   11,268,144   126 s  none
-``pdc_pick``       ``make model``  1,192,398   4,612,137    674 s  both
-``pdc_pick_bank``  ``make model``  510,901     1,971,401    252 s  both
-=================  ==============  ==========  ===========  =====  ============
+=================  ============================  =========  ===========  =====
+Run                Target                        States     Rules fired  Time
+=================  ============================  =========  ===========  =====
+``pdc_hazard``     ``make model-pdc_hazard``     4,376,941  11,268,144   126 s
+``pdc_pick``       ``make model-pdc_pick``       1,192,398  4,612,137    674 s
+``pdc_pick_bank``  ``make model-pdc_pick_bank``  510,901    1,971,401    252 s
+=================  ============================  =========  ===========  =====
 
 The switch runs of ``make model-replay`` were last made before the offer rule
 of the pick model was narrowed to the oldest expired entry, when every switch

@@ -48,9 +48,12 @@ File                        Contents
 ``pdc_tb_pkg.sv``           scoreboard and reference model
 ``pdc_phy_model.sv``        DFI 1:2 PHY model with one device per rank
 ``pdc_ddr4_pkg.sv``         DDR4 device model
+``pdc_dram_cfg_pkg.sv``     programmed DRAM settings shared by both models
 ``pdc_dfi_checker.sv``      DFI checker
 ``pdc_tb_axi_if.sv``        AXI4 protocol assertions on every port
 ``pdc_tb_apb_if.sv``        APB4 protocol assertions
+``pdc_tb_sys_probe.sv``     DFI data, AXI handshake and bus counters at the
+                            pins for the performance tests
 ``pdc_tb_tests*.sv``        test classes
 ==========================  ===================================================
 
@@ -170,8 +173,8 @@ Test                   Stimulus and check
 ``reset_traffic``      reset under traffic, then traffic again
 ``spec_registers``     unmapped offsets, address bits 1:0, each ``ERR_STATUS``
                        bit against its own ``IRQ_ENABLE`` bit, ``MRS_CMD``
-                       without its ``GO`` byte, image writes, and ``GO`` held
-                       until tMOD after the MRS of the last rank
+                       without the strobe of byte 1, image writes, and ``GO``
+                       held until tMOD after the MRS of the last rank
 ``spec_reset``         reset in mid-traffic after every register group was
                        written. An APB read set up in reset ends with PSLVERR
                        and data 0, every register reads its reset value, and
@@ -289,9 +292,8 @@ and the real-time bound of target 2 must hold.
 2.6 Specification coverage
 --------------------------
 
-Every section of the specification was compared rule by rule with the
-top-level tests, and the ``spec_`` tests check the rules that no other test
-did. The sections map to the tests below. The scoreboard, the device model,
+The ``spec_`` tests check the rules of the specification that the other
+tests leave out. The sections of the specification map to the tests below. The scoreboard, the device model,
 the DFI checker and the interface assertions run in every test, so they are
 named once for the rules they check on their own.
 

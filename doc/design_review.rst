@@ -542,3 +542,47 @@ against the timing tracker. The finding below changed one term.
        bound is 1098 clocks.
      - ``target2`` and ``target2_rmw`` against the corrected bound. No test
        forces a refresh in the clock of an ACT.
+
+1.9 Findings of the tests and proofs
+------------------------------------
+
+The findings below came from tests and bounded proofs rather than from a
+reading of the plan. Each changed the specification, a derived figure or the
+RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The age bound of the scheduler harness was set to the longest wait
+       seen in random simulation, 120 clocks. A bounded check with every
+       request to one bank found a read written at step 19 still queued at
+       step 145.
+     - medium
+     - The bound is derived from the offer, reservation, turn and run rules
+       and the harness settings before any run, never from a measured wait.
+     - ``make formal-sched``, ``make formal-sched-sim``
+   * - G2
+     - An APB write whose setup phase falls in reset ends with PSLVERR, and
+       the register block set ``ERR_STATUS.REFUSED_WRITE`` for it, against
+       interface section 11.1.
+     - low
+     - A transfer set up in reset leaves ``ERR_STATUS`` alone.
+     - ``spec_reset_write``
+   * - G3
+     - Interface section 7.1 said that a request past its age limit goes
+       ahead of row hits. ``be_wait_order`` saw young row hits of a bank
+       served while an expired write of that bank waited (9 at the reset
+       limits on seed 1).
+     - medium
+     - Section 7.1 states the rule the design has: one age reservation per
+       rank, oldest first, and at most five row hits of the open row ahead
+       once a request holds its bank.
+     - ``unit-sched`` "Row hits ahead of an age holder". ``be_wait_order``
+       still checks the earlier wording and is listed as a known failure.

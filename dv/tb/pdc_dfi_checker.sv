@@ -77,6 +77,16 @@ module pdc_dfi_checker
     log.report("dfi", mclk, rank, command, rule, expected, seen);
   endfunction
 
+  // Flags the first clock of a run in which an enable leaves its window, and
+  // returns whether this clock is wrong
+  function automatic bit check_window(bit was_wrong, longint mclk, int unsigned rank,
+                                      string command, string rule, bit expected, logic seen);
+    if (seen === expected) return 1'b0;
+    if (!was_wrong)
+      flag(mclk, rank, command, rule, $sformatf("%0d", expected), $sformatf("%0d", seen));
+    return 1'b1;
+  endfunction
+
   function automatic void clear_state();
     foreach (wrdata_en_ring[i]) begin
       wrdata_en_ring[i]  = 1'b0;
@@ -241,33 +251,27 @@ module pdc_dfi_checker
            "%0d ranks", selected));
 
     // Enable windows, reported once per run of wrong clocks
-    if (dfi_wrdata_en_i[phase] !== wrdata_en_ring[slot]) begin
-      if (!wrdata_en_bad)
-        flag(mclk, 0, "WR", "wrdata_en window", $sformatf("%0d", wrdata_en_ring[slot]), $sformatf(
-             "%0d", dfi_wrdata_en_i[phase]));
-      wrdata_en_bad = 1'b1;
-    end else begin
-      wrdata_en_bad = 1'b0;
-    end
-
-    if (dfi_rddata_en_i[phase] !== rddata_en_ring[slot]) begin
-      if (!rddata_en_bad)
-        flag(mclk, 0, "RD", "rddata_en window", $sformatf("%0d", rddata_en_ring[slot]), $sformatf(
-             "%0d", dfi_rddata_en_i[phase]));
-      rddata_en_bad = 1'b1;
-    end else begin
-      rddata_en_bad = 1'b0;
-    end
-
+    wrdata_en_bad = check_window(
+        wrdata_en_bad,
+        mclk,
+        0,
+        "WR",
+        "wrdata_en window",
+        wrdata_en_ring[slot],
+        dfi_wrdata_en_i[phase]
+    );
+    rddata_en_bad = check_window(
+        rddata_en_bad,
+        mclk,
+        0,
+        "RD",
+        "rddata_en window",
+        rddata_en_ring[slot],
+        dfi_rddata_en_i[phase]
+    );
     for (int k = 0; k < RANKS; k++) begin
-      if (dfi_odt_i[phase][k] !== odt_ring[k][slot]) begin
-        if (!odt_bad[k])
-          flag(mclk, k, "-", "ODT window", $sformatf("%0d", odt_ring[k][slot]), $sformatf(
-               "%0d", dfi_odt_i[phase][k]));
-        odt_bad[k] = 1'b1;
-      end else begin
-        odt_bad[k] = 1'b0;
-      end
+      odt_bad[k] = check_window(odt_bad[k], mclk, k, "-", "ODT window", odt_ring[k][slot],
+                                dfi_odt_i[phase][k]);
       odt_ring[k][slot] = 1'b0;
     end
 

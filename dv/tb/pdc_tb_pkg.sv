@@ -143,6 +143,10 @@ package pdc_tb_pkg;
     return (64'd1 << build.capacity_bits) - 1;
   endfunction
 
+  function automatic int unsigned bursts_per_line();
+    return LineBytes / build.burst_bytes;
+  endfunction
+
   // ===========================================================================
   // Address map
   // ===========================================================================
@@ -643,24 +647,34 @@ package pdc_tb_pkg;
     // Write channels
     // -------------------------------------------------------------------------
 
-    function void on_aw(int unsigned port, int unsigned id, longint unsigned addr, int unsigned len,
-                        int unsigned size, int unsigned burst, bit lock);
+    // A transaction opened by an AW or AR handshake
+    function pdc_tb_txn open_request(bit write, int unsigned port, int unsigned id,
+                                     longint unsigned addr, int unsigned len, int unsigned size,
+                                     int unsigned burst, bit lock);
       pdc_tb_txn txn = new();
 
-      txn.write         = 1;
-      txn.port          = port;
-      txn.id            = id;
-      txn.addr          = addr;
-      txn.len           = len;
-      txn.size          = size;
-      txn.burst         = burst;
-      txn.lock          = lock;
-      txn.serial        = serial_next++;
-      txn.port_sequence = aw_count[port]++;
-      txn.addr_cycle    = cycle;
-      last_progress     = cycle;
+      txn.write      = write;
+      txn.port       = port;
+      txn.id         = id;
+      txn.addr       = addr;
+      txn.len        = len;
+      txn.size       = size;
+      txn.burst      = burst;
+      txn.lock       = lock;
+      txn.serial     = serial_next++;
+      txn.addr_cycle = cycle;
+      last_progress  = cycle;
+      if (write) txn.port_sequence = aw_count[port]++;
+      else txn.port_sequence = ar_count[port]++;
 
       check_request(txn);
+      return txn;
+    endfunction
+
+    function void on_aw(int unsigned port, int unsigned id, longint unsigned addr, int unsigned len,
+                        int unsigned size, int unsigned burst, bit lock);
+      pdc_tb_txn txn = open_request(1, port, id, addr, len, size, burst, lock);
+
       model.add_write(txn);
       writes_open[port].push_back(txn);
       w_pending[port].push_back(txn);
@@ -756,22 +770,8 @@ package pdc_tb_pkg;
 
     function void on_ar(int unsigned port, int unsigned id, longint unsigned addr, int unsigned len,
                         int unsigned size, int unsigned burst, bit lock);
-      pdc_tb_txn txn = new();
+      pdc_tb_txn txn = open_request(0, port, id, addr, len, size, burst, lock);
 
-      txn.write         = 0;
-      txn.port          = port;
-      txn.id            = id;
-      txn.addr          = addr;
-      txn.len           = len;
-      txn.size          = size;
-      txn.burst         = burst;
-      txn.lock          = lock;
-      txn.serial        = serial_next++;
-      txn.port_sequence = ar_count[port]++;
-      txn.addr_cycle    = cycle;
-      last_progress     = cycle;
-
-      check_request(txn);
       reads_open[port][id].push_back(txn);
       reads_outstanding[port]++;
     endfunction

@@ -17,10 +17,6 @@ package pdc_tb_cfg_tests_pkg;
   class pdc_tb_burst_map;
     int unsigned open_row[int unsigned];
 
-    function int unsigned bursts_per_line();
-      return LineBytes / build.burst_bytes;
-    endfunction
-
     function longint unsigned make_key(int unsigned rank, int unsigned bank_group,
                                        int unsigned bank, int unsigned row, int unsigned column);
       return {rank[0], bank_group[1:0], bank[1:0], row[15:0], column[9:3]};
@@ -62,28 +58,10 @@ package pdc_tb_cfg_tests_pkg;
   endclass
 
   // ===========================================================================
-  // Shared steps
-  // ===========================================================================
-
-  class pdc_tb_cfg_test extends pdc_tb_sys_test;
-    function new(pdc_tb_env env);
-      super.new(env);
-    endfunction
-
-    function int unsigned bursts_per_line();
-      return LineBytes / build.burst_bytes;
-    endfunction
-
-    function int unsigned reset_value(string name);
-      return pdc_sw_reg_reset(pdc_sw_reg_find(name), build.queue_depth);
-    endfunction
-  endclass
-
-  // ===========================================================================
   // Random legal configuration with mixed traffic
   // ===========================================================================
 
-  class test_rand_config extends pdc_tb_cfg_test;
+  class test_rand_config extends pdc_tb_sys_test;
     int unsigned drawn[string];
     string       drawn_order   [$];
     bit          dm_on;
@@ -420,7 +398,7 @@ package pdc_tb_cfg_tests_pkg;
       reads_open += bursts.size();
       foreach (bursts[i]) begin
         read_owner[bursts[i]].push_back(txn);
-        read_first[bursts[i]].push_back(i < burst_map.bursts_per_line());
+        read_first[bursts[i]].push_back(i < bursts_per_line());
       end
     endfunction
 
@@ -603,7 +581,6 @@ package pdc_tb_cfg_tests_pkg;
                  output longint unsigned read_result, output longint unsigned write_result);
       longint unsigned started;
       longint unsigned limit;
-      int unsigned     refresh_start;
       int unsigned     refreshes;
       longint unsigned rt_max;
       longint unsigned read_worst;
@@ -615,13 +592,11 @@ package pdc_tb_cfg_tests_pkg;
       string           writes_split;
       int unsigned     admission;
 
-      // Every run starts its traffic from the test seed. As in target 2, the
-      // first read beat comes 10 memory clocks after the read enable.
+      // Every run starts its traffic from the test seed
       void'($urandom(env.seed));
-      pdc_dram_cfg_pkg::cfg.read_delay       = 3;
-      pdc_dram_cfg_pkg::cfg.read_gap_percent = 0;
-      env.overrides["RD_AGE_LIMIT"]          = read_limit;
-      env.overrides["WR_AGE_LIMIT"]          = write_limit;
+      phy_read_at_bound();
+      env.overrides["RD_AGE_LIMIT"] = read_limit;
+      env.overrides["WR_AGE_LIMIT"] = write_limit;
       start_up(1, 1);
 
       read_owner.delete();
@@ -659,25 +634,7 @@ package pdc_tb_cfg_tests_pkg;
         watch();
       join_none
 
-      traffic          = new_traffic();
-      traffic.hot_pct  = 50;
-      traffic.wrap_pct = 0;
-      write_pct        = 50;
-      set_backpressure(0, 0);
-      env.axi[RtPort].max_reads  = 4;
-      env.axi[RtPort].max_writes = 0;
-      env.reg_write("STATS_CLEAR", 1 << RtPort);
-      env.scoreboard.clear_stats(RtPort);
-
-      refresh_start = dfi_counts[DfiRef];
-      started       = cycle;
-      start_traffic((1 << build.ports) - 1, 16);
-      limit = cycle + 24 * refresh_period / 2;
-      while (cycle < limit && !(dfi_counts[DfiRef] - refresh_start >= 4 &&
-                                cycle - started >= 3 * refresh_period / 2))
-        @(negedge env.sys.clk);
-      refreshes = dfi_counts[DfiRef] - refresh_start;
-      stop_traffic();
+      saturate(started, refreshes);
 
       // Queued writes go out once no read waits
       limit = cycle + 4000;
@@ -698,7 +655,7 @@ package pdc_tb_cfg_tests_pkg;
       writes_split = {
         part_text("AW held"), ", ", part_text("AW to B"), ", ", part_text("B to WRITE")
       };
-      admission = build.queue_depth - reset_value("RT_RESERVE") - burst_map.bursts_per_line();
+      admission = build.queue_depth - reset_value("RT_RESERVE") - bursts_per_line();
       $display("be_wait: %s limits split of best-effort reads: %s", label, reads_split);
       $display("be_wait: %s limits split of best-effort writes: %s", label, writes_split);
       $display(
@@ -766,17 +723,13 @@ package pdc_tb_cfg_tests_pkg;
                  write_long
                  ));
     endtask
-
-    function int unsigned reset_value(string name);
-      return pdc_sw_reg_reset(pdc_sw_reg_find(name), build.queue_depth);
-    endfunction
   endclass
 
   // ===========================================================================
   // Write throughput beside a same-line rewriter
   // ===========================================================================
 
-  class test_write_hold_stream extends pdc_tb_cfg_test;
+  class test_write_hold_stream extends pdc_tb_sys_test;
     longint unsigned next_line;
     longint unsigned stream_base;
     longint unsigned hold_line;
@@ -871,7 +824,7 @@ package pdc_tb_cfg_tests_pkg;
 
   // Reads saturate one region while one port writes distinct lines of
   // another, so no write is urgent, and the age limits are at their maximum.
-  class test_wr_watermark extends pdc_tb_cfg_test;
+  class test_wr_watermark extends pdc_tb_sys_test;
     localparam int unsigned BLagClocks = 3;
     localparam int unsigned ReadsWaiting = 4;
 
@@ -1077,7 +1030,7 @@ package pdc_tb_cfg_tests_pkg;
 
   // With RT_RESERVE at queue depth less one line, the best-effort ports keep
   // room for exactly one line, with the real-time class on and off.
-  class test_rt_reserve_edge extends pdc_tb_cfg_test;
+  class test_rt_reserve_edge extends pdc_tb_sys_test;
     localparam int unsigned ReadTimeout = 2000;
 
     function new(pdc_tb_env env);
@@ -1142,7 +1095,7 @@ package pdc_tb_cfg_tests_pkg;
   // time. A last phase streams to a neighbouring bank instead. Refresh is off
   // and the run ends before eight refreshes are owed, so no maintenance falls
   // inside a wait.
-  class test_rt_bank_stream extends pdc_tb_cfg_test;
+  class test_rt_bank_stream extends pdc_tb_sys_test;
     localparam int unsigned RtPort = 0;
     localparam int unsigned AgeLimit = 32;
     localparam int unsigned RtBankGroup = 0;
@@ -1353,12 +1306,9 @@ package pdc_tb_cfg_tests_pkg;
         return;
       end
 
-      // As in target 2, the first read beat comes 10 memory clocks after the
-      // read enable
-      pdc_dram_cfg_pkg::cfg.read_delay       = 3;
-      pdc_dram_cfg_pkg::cfg.read_gap_percent = 0;
-      env.overrides["RD_AGE_LIMIT"]          = AgeLimit;
-      env.overrides["WR_AGE_LIMIT"]          = AgeLimit;
+      phy_read_at_bound();
+      env.overrides["RD_AGE_LIMIT"] = AgeLimit;
+      env.overrides["WR_AGE_LIMIT"] = AgeLimit;
       start_up(0, 0);
       best_effort = port_of(1);
       rt_lines    = reset_value("RT_MAX_LINES");

@@ -125,9 +125,10 @@ package pdc_tb_cov_tests_pkg;
       forever begin
         read_status(reads, queued, status);
         if (queued >= build.queue_depth / 2 && (reads > 0 || build.ports == 1)) break;
-        if (cycle - started > 20000) begin
-          tb_error($sformatf(
-                   "queues not filled in 20000 clocks: %0d reads, %0d writes", reads, queued));
+        if (cycle - started > PollLimit) begin
+          tb_error(
+              $sformatf(
+              "queues not filled in %0d clocks: %0d reads, %0d writes", PollLimit, reads, queued));
           break;
         end
       end
@@ -236,7 +237,7 @@ package pdc_tb_cov_tests_pkg;
       int unsigned            queued;
       bit              [31:0] status;
       int unsigned            first = dfi_log.size();
-      longint unsigned        started;
+      bit                     reached;
       longint unsigned        sre_cycle = 0;
       longint unsigned        srx_cycle = 0;
       longint unsigned        exit_seen;
@@ -247,15 +248,12 @@ package pdc_tb_cov_tests_pkg;
       read_status(reads, queued, status);
 
       // The queues are empty once SR_ACTIVE is set
-      started = cycle;
-      forever begin
-        env.reg_read("STATUS", status);
-        if (status & pdc_sw_status_sr_active()) break;
-        if (cycle - started > 20000) begin
-          quiesce_armed = 0;
-          tb_error($sformatf("STATUS.SR_ACTIVE not set 20000 clocks after SR_REQ"));
-          return;
-        end
+      poll_register("STATUS", pdc_sw_status_sr_active(), 1, cycle + PollLimit, $sformatf(
+                    "STATUS.SR_ACTIVE not set %0d clocks after SR_REQ", PollLimit), status,
+                    reached);
+      if (!reached) begin
+        quiesce_armed = 0;
+        return;
       end
       if (status[15:8] != 0 || status[23:16] != 0)
         tb_error($sformatf(
@@ -267,15 +265,10 @@ package pdc_tb_cov_tests_pkg;
 
       wait_clocks(200);
       env.reg_write("CTRL", ctrl);
-      started = cycle;
-      forever begin
-        env.reg_read("STATUS", status);
-        if (!(status & pdc_sw_status_sr_active())) break;
-        if (cycle - started > 20000) begin
-          tb_error("STATUS.SR_ACTIVE still set 20000 clocks after SR_REQ was cleared");
-          return;
-        end
-      end
+      poll_register("STATUS", pdc_sw_status_sr_active(), 0, cycle + PollLimit, $sformatf(
+                    "STATUS.SR_ACTIVE still set %0d clocks after SR_REQ was cleared", PollLimit),
+                    status, reached);
+      if (!reached) return;
       exit_seen = cycle;
 
       for (int i = first; i < dfi_log.size(); i++) begin
@@ -308,7 +301,7 @@ package pdc_tb_cov_tests_pkg;
       bit              [31:0] status;
       bit              [31:0] command;
       int unsigned            first = dfi_log.size();
-      longint unsigned        started;
+      bit                     reached;
       longint unsigned        mrs_cycle = 0;
 
       image = pdc_sw_reg_reset(pdc_sw_reg_find("MR6"), 0);
@@ -317,15 +310,12 @@ package pdc_tb_cov_tests_pkg;
       env.reg_write("MRS_CMD", pdc_sw_mrs_go() | index);
       read_status(reads, queued, status);
 
-      started = cycle;
-      forever begin
-        env.reg_read("MRS_CMD", command);
-        if (!(command & pdc_sw_mrs_go())) break;
-        if (cycle - started > 20000) begin
-          quiesce_armed = 0;
-          tb_error("MRS_CMD.GO still set 20000 clocks after the write");
-          return;
-        end
+      poll_register("MRS_CMD", pdc_sw_mrs_go(), 0, cycle + PollLimit, $sformatf(
+                    "MRS_CMD.GO still set %0d clocks after the write", PollLimit), command,
+                    reached);
+      if (!reached) begin
+        quiesce_armed = 0;
+        return;
       end
 
       check_drain(round, first, reads, queued, DfiMrs);
@@ -404,6 +394,8 @@ package pdc_tb_cov_tests_pkg;
     localparam int unsigned EntryClocks = 150;
     localparam int unsigned QuietClocks = 200;
     localparam bit [31:0] StatusWriteMode = 32'h8;
+    localparam bit [31:0] StatusWritesQueued = 32'h00FF_0000;
+    localparam int unsigned DrainLimit = 10000;
 
     int unsigned read_port;
     int unsigned write_port;
@@ -447,16 +439,12 @@ package pdc_tb_cov_tests_pkg;
     endtask
 
     task wait_writes_drained();
-      bit              [31:0] status;
-      longint unsigned        started = cycle;
-      forever begin
-        env.reg_read("STATUS", status);
-        if (status[23:16] == 0 && !(status & StatusWriteMode)) return;
-        if (cycle - started > 10000) begin
-          tb_error("write queue not drained 10000 clocks after the age limit was lowered");
-          return;
-        end
-      end
+      bit [31:0] status;
+      bit        reached;
+      poll_register("STATUS", StatusWritesQueued | StatusWriteMode, 0, cycle + DrainLimit,
+                    $sformatf(
+                    "write queue not drained %0d clocks after the age limit was lowered", DrainLimit
+                    ), status, reached);
     endtask
 
     task wait_read_mode(string step);

@@ -17,14 +17,6 @@ package pdc_tb_spec_tests_pkg;
       super.new(env);
     endfunction
 
-    function int unsigned reset_value(string name);
-      return pdc_sw_reg_reset(pdc_sw_reg_find(name), build.queue_depth);
-    endfunction
-
-    function int unsigned bursts_per_line();
-      return LineBytes / build.burst_bytes;
-    endfunction
-
     function int unsigned beats_per_line();
       return LineBytes / build.bus_bytes;
     endfunction
@@ -34,19 +26,6 @@ package pdc_tb_spec_tests_pkg;
       for (int i = first; i < dfi_log.size(); i++) if (dfi_log[i].cmd == cmd) count++;
       return count;
     endfunction
-
-    task wait_status(bit [31:0] bit_mask, bit value, string name);
-      bit              [31:0] status;
-      longint unsigned        started = cycle;
-      forever begin
-        env.reg_read("STATUS", status);
-        if (((status & bit_mask) != 0) == value) return;
-        if (cycle - started > 20000) begin
-          tb_error($sformatf("STATUS.%s not %0d after 20000 clocks", name, value));
-          return;
-        end
-      end
-    endtask
 
     // Clocks after the current one until irq_o reads value, limit + 1 if never
     task irq_delay(bit value, int unsigned limit, output int unsigned clocks);
@@ -150,23 +129,17 @@ package pdc_tb_spec_tests_pkg;
       int unsigned            first = dfi_log.size();
       int unsigned            tmod = env.programmed["T_MOD"];
       int unsigned            writes;
-      longint unsigned        started = cycle;
+      bit                     reached;
+      longint unsigned        deadline = cycle + PollLimit;
 
       env.reg_write("MRS_CMD", pdc_sw_mrs_go() | 3);
       env.reg_read("MRS_CMD", data);
       if (data !== (pdc_sw_mrs_go() | 3))
         tb_error($sformatf("MRS_CMD reads 0x%08h right after GO of MR3", data));
-      forever begin
-        env.reg_read("MRS_CMD", data);
-        if (!(data & pdc_sw_mrs_go())) begin
-          clear_cycle = cycle - 1;
-          break;
-        end
-        if (cycle - started > 20000) begin
-          tb_error("MRS_CMD.GO still set 20000 clocks after the write");
-          return;
-        end
-      end
+      poll_register("MRS_CMD", pdc_sw_mrs_go(), 0, deadline, $sformatf(
+                    "MRS_CMD.GO still set %0d clocks after the write", PollLimit), data, reached);
+      if (!reached) return;
+      clear_cycle = cycle - 1;
       env.reg_read("STATUS", status);
       if (status & pdc_sw_status_mrs_busy()) tb_error("STATUS.MRS_BUSY set after GO cleared");
 
@@ -686,9 +659,9 @@ package pdc_tb_spec_tests_pkg;
       wait_clocks(1500);
       stop_traffic();
       env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
-      wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE");
+      wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE", PollLimit);
       env.reg_write("CTRL", ctrl);
-      wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE");
+      wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", PollLimit);
       env.issue_wait(line_txn(0, 0, 64'h40));
       env.drain();
     endtask
@@ -823,7 +796,7 @@ package pdc_tb_spec_tests_pkg;
       longint unsigned        sre_cycle = 0;
       longint unsigned        srx_cycle = 0;
       longint unsigned        mrs_cycle = 0;
-      longint unsigned        started;
+      bit                     reached;
 
       start_up(1, 1);
       for (int i = 0; i < 8; i++)
@@ -832,7 +805,7 @@ package pdc_tb_spec_tests_pkg;
 
       first = dfi_log.size();
       env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
-      wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE");
+      wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE", PollLimit);
 
       // Static registers open, and a mode-register write held to the exit
       env.reg_write("REF_PULLIN", 3);
@@ -853,16 +826,9 @@ package pdc_tb_spec_tests_pkg;
       if (data !== 3) tb_error($sformatf("REF_PULLIN changed to %0d during the exit", data));
       if (!(err & pdc_sw_err_refused_write()))
         tb_error("static write during the exit did not set REFUSED_WRITE");
-      wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE");
-      started = cycle;
-      forever begin
-        env.reg_read("MRS_CMD", data);
-        if (!(data & pdc_sw_mrs_go())) break;
-        if (cycle - started > 20000) begin
-          tb_error("MRS_CMD.GO still set 20000 clocks after the exit");
-          break;
-        end
-      end
+      wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", PollLimit);
+      poll_register("MRS_CMD", pdc_sw_mrs_go(), 0, cycle + PollLimit, $sformatf(
+                    "MRS_CMD.GO still set %0d clocks after the exit", PollLimit), data, reached);
 
       for (int i = first; i < dfi_log.size(); i++) begin
         if (dfi_log[i].cmd == DfiSre && sre_cycle == 0) sre_cycle = dfi_log[i].cycle;

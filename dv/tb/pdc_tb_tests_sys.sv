@@ -37,6 +37,8 @@ package pdc_tb_sys_tests_pkg;
   // ===========================================================================
 
   class pdc_tb_sys_test extends pdc_tb_test;
+    localparam int unsigned PollLimit = 20000;
+
     pdc_tb_traffic   traffic;
     bit              traffic_on;
     int unsigned     write_pct       = 50;
@@ -82,6 +84,14 @@ package pdc_tb_sys_tests_pkg;
     task wait_clocks(longint unsigned clocks);
       repeat (clocks) @(negedge env.sys.clk);
     endtask
+
+    // The real-time bound assumes the PHY's first beat 10 memory clocks after
+    // the read enable. read_delay 3 puts it there, as DRAM data at RL = 15
+    // plus 2 + 6 memory clocks of the model, against trddata_en = 13.
+    function void phy_read_at_bound();
+      pdc_dram_cfg_pkg::cfg.read_delay       = 3;
+      pdc_dram_cfg_pkg::cfg.read_gap_percent = 0;
+    endfunction
 
     // -------------------------------------------------------------------------
     // Addresses
@@ -170,20 +180,43 @@ package pdc_tb_sys_tests_pkg;
     // Registers
     // -------------------------------------------------------------------------
 
-    task mode_register_write(int unsigned index, int unsigned value);
-      bit              [31:0] data;
-      longint unsigned        started = cycle;
+    function int unsigned reset_value(string name);
+      return pdc_sw_reg_reset(pdc_sw_reg_find(name), build.queue_depth);
+    endfunction
 
-      env.reg_write($sformatf("MR%0d", index), value);
-      env.reg_write("MRS_CMD", pdc_sw_mrs_go() | index);
+    // Reads a register until the bits of mask read value, any of them set for
+    // 1 and all clear for 0. A read after clock deadline that still differs
+    // reports failure and returns with reached clear.
+    task poll_register(string name, bit [31:0] mask, bit value, longint unsigned deadline,
+                       string failure, output bit [31:0] data, output bit reached);
       forever begin
-        env.reg_read("MRS_CMD", data);
-        if (!(data & pdc_sw_mrs_go())) break;
-        if (cycle - started > 20000) begin
-          tb_error($sformatf("MRS_CMD.GO of MR%0d still set after 20000 clocks", index));
+        env.reg_read(name, data);
+        reached = ((data & mask) != 0) == value;
+        if (reached) return;
+        if (cycle > deadline) begin
+          tb_error(failure);
           return;
         end
       end
+    endtask
+
+    task wait_status(bit [31:0] mask, bit value, string name, longint unsigned limit);
+      bit [31:0] status;
+      bit        reached;
+      poll_register("STATUS", mask, value, cycle + limit, $sformatf(
+                    "STATUS.%s not %0d after %0d clocks", name, value, limit), status, reached);
+    endtask
+
+    task mode_register_write(int unsigned index, int unsigned value);
+      bit              [31:0] data;
+      bit                     reached;
+      longint unsigned        deadline = cycle + PollLimit;
+
+      env.reg_write($sformatf("MR%0d", index), value);
+      env.reg_write("MRS_CMD", pdc_sw_mrs_go() | index);
+      poll_register("MRS_CMD", pdc_sw_mrs_go(), 0, deadline, $sformatf(
+                    "MRS_CMD.GO of MR%0d still set after %0d clocks", index, PollLimit), data,
+                    reached);
     endtask
 
     task expect_mode(bit [31:0] expected);
@@ -510,25 +543,11 @@ package pdc_tb_sys_tests_pkg;
       return line_txn(0, 0, addr, $urandom_range(0, 3));
     endfunction
 
-    virtual task run();
-      string                  label;
-      bit              [31:0] lat_max;
-      bit              [31:0] count;
-      longint unsigned        started;
-      longint unsigned        limit;
-      int unsigned            refresh_start;
-      int unsigned            refreshes;
-
-      // The real-time bound assumes the PHY's first beat 10 memory clocks after
-      // the read enable. read_delay 3 puts it there, as DRAM data at RL = 15
-      // plus 2 + 6 memory clocks of the model, against trddata_en = 13.
-      pdc_dram_cfg_pkg::cfg.read_delay       = 3;
-      pdc_dram_cfg_pkg::cfg.read_gap_percent = 0;
-      start_up(1, 1);
-      if (merge) begin
-        mode_register_write(5, pdc_sw_mr5_wr_dbi());
-        expect_mode(32'h2);
-      end
+    // Target 2 traffic on every port until four refreshes and three tREFI
+    // have passed, or for 24 tREFI at most
+    task saturate(output longint unsigned started, output int unsigned refreshes);
+      longint unsigned limit;
+      int unsigned     refresh_start;
 
       traffic          = new_traffic();
       traffic.hot_pct  = 50;
@@ -543,13 +562,29 @@ package pdc_tb_sys_tests_pkg;
 
       refresh_start = dfi_counts[DfiRef];
       started       = cycle;
-      start_traffic(4'b1111, 16);
+      start_traffic((1 << build.ports) - 1, 16);
       limit = cycle + 24 * refresh_period / 2;
       while (cycle < limit && !(dfi_counts[DfiRef] - refresh_start >= 4 &&
                                 cycle - started >= 3 * refresh_period / 2))
         @(negedge env.sys.clk);
       refreshes = dfi_counts[DfiRef] - refresh_start;
       stop_traffic();
+    endtask
+
+    virtual task run();
+      string                  label;
+      bit              [31:0] lat_max;
+      bit              [31:0] count;
+      longint unsigned        started;
+      int unsigned            refreshes;
+
+      phy_read_at_bound();
+      start_up(1, 1);
+      if (merge) begin
+        mode_register_write(5, pdc_sw_mr5_wr_dbi());
+        expect_mode(32'h2);
+      end
+      saturate(started, refreshes);
 
       label = merge ? string'("target2_rmw") : string'("target2");
       env.reg_read("PORT0_RD_LAT_MAX", lat_max);
@@ -1006,22 +1041,20 @@ package pdc_tb_sys_tests_pkg;
 
   // Self-refresh entry and exit with requests waiting in the port buffers
   class test_self_refresh extends pdc_tb_sys_test;
+    localparam int unsigned StatusLimit = 15000;
+
     function new(pdc_tb_env env);
       super.new(env);
     endfunction
 
-    task wait_status(bit [31:0] bit_mask, bit value, string name);
-      bit              [31:0] status;
-      longint unsigned        started = cycle;
-      forever begin
-        env.reg_read("STATUS", status);
-        if (((status & bit_mask) != 0) == value) return;
-        if (cycle - started > 15000) begin
-          tb_error($sformatf("STATUS.%s not %0d after 15000 clocks", name, value));
-          return;
-        end
+    function void count_handshakes(output int unsigned answers, output int unsigned accepted);
+      answers  = 0;
+      accepted = 0;
+      for (int p = 0; p < build.ports; p++) begin
+        answers += r_handshakes[p] + b_handshakes[p];
+        accepted += a_handshakes[p];
       end
-    endtask
+    endfunction
 
     virtual task run();
       bit          [31:0] ctrl = pdc_sw_ctrl_start(1, 1);
@@ -1049,27 +1082,17 @@ package pdc_tb_sys_tests_pkg;
         dfi_record_t     kept                   [$];
 
         env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
-        wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE");
+        wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE", StatusLimit);
         wait_clocks(10);
 
         // No answers in self-refresh, while new requests are still accepted
-        answers_before  = 0;
-        accepted_before = 0;
-        for (int p = 0; p < build.ports; p++) begin
-          answers_before += r_handshakes[p] + b_handshakes[p];
-          accepted_before += a_handshakes[p];
-        end
+        count_handshakes(answers_before, accepted_before);
         for (int p = 0; p < build.ports; p++) begin
           env.axi[p].send(line_txn(0, p, 64'h8_0000 + 64'h1000 * round + 64'h40 * p, 1));
           env.axi[p].send(line_txn(1, p, 64'h8_0800 + 64'h1000 * round + 64'h40 * p, 2));
         end
         wait_clocks(3000);
-        answers_after  = 0;
-        accepted_after = 0;
-        for (int p = 0; p < build.ports; p++) begin
-          answers_after += r_handshakes[p] + b_handshakes[p];
-          accepted_after += a_handshakes[p];
-        end
+        count_handshakes(answers_after, accepted_after);
         if (answers_after != answers_before)
           tb_error($sformatf("%0d R or B handshakes in self-refresh", answers_after - answers_before
                    ));
@@ -1081,7 +1104,7 @@ package pdc_tb_sys_tests_pkg;
         env.reg_write("REF_PULLIN", env.programmed["REF_PULLIN"]);
 
         env.reg_write("CTRL", ctrl);
-        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE");
+        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", StatusLimit);
         exit_seen = cycle;
 
         for (int i = first; i < dfi_log.size(); i++) begin
@@ -1126,7 +1149,7 @@ package pdc_tb_sys_tests_pkg;
         env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
         wait_clocks($urandom_range(0, 40));
         env.reg_write("CTRL", ctrl);
-        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE");
+        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", StatusLimit);
         wait_clocks(800);
         for (int i = first; i < dfi_log.size(); i++) begin
           if (dfi_log[i].cmd == DfiSre) entries++;
@@ -1145,9 +1168,9 @@ package pdc_tb_sys_tests_pkg;
 
         env.reg_write("MRS_CMD", pdc_sw_mrs_go() | 6);
         env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
-        wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE");
+        wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE", StatusLimit);
         env.reg_write("CTRL", ctrl);
-        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE");
+        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", StatusLimit);
         for (int i = first; i < dfi_log.size(); i++) begin
           if (dfi_log[i].cmd == DfiMrs && mrs_cycle == 0) mrs_cycle = dfi_log[i].cycle;
           if (dfi_log[i].cmd == DfiSre && sre_cycle == 0) sre_cycle = dfi_log[i].cycle;

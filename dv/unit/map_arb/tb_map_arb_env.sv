@@ -713,6 +713,16 @@ module tb_map_arb_env
           "%s first write of port %0d not queued", build_name, port));
   endtask
 
+  // A random line queued from port alone, with the pool and retirement off
+  task automatic queue_random_line(input int unsigned port, output logic [LineAddrWidth-1:0] line);
+    cfg.rt_en   = 1'b0;
+    use_pool    = 1'b0;
+    retire_rate = 0;
+    idle_traffic();
+    line = LineAddrWidth'({$urandom, $urandom});
+    queue_one(port, line);
+  endtask
+
   // A write held behind a queued write of its line is parked: the other
   // ports keep writing and reading, and the WRITE of the queued line
   // releases it within a bound
@@ -729,14 +739,9 @@ module tb_map_arb_env
 
     bound = 8 + 2 * PORTS * (BurstsPerLine + 2);
     for (int offset = 0; offset < 8; offset++) begin
-      port        = offset % PORTS;
-      reader      = (port + 1) % PORTS;
-      cfg.rt_en   = 1'b0;
-      use_pool    = 1'b0;
-      retire_rate = 0;
-      idle_traffic();
-      line = LineAddrWidth'({$urandom, $urandom});
-      queue_one(port, line);
+      port   = offset % PORTS;
+      reader = (port + 1) % PORTS;
+      queue_random_line(port, line);
 
       // Second write of the line, then the other ports stream
       keep_valid        = 1'b1;
@@ -811,14 +816,9 @@ module tb_map_arb_env
     int unsigned                     second;
     int unsigned                     done_before;
     for (int round = 0; round < 4; round++) begin
-      first       = round % PORTS;
-      second      = (round + 1) % PORTS;
-      cfg.rt_en   = 1'b0;
-      use_pool    = 1'b0;
-      retire_rate = 0;
-      idle_traffic();
-      line = LineAddrWidth'({$urandom, $urandom});
-      queue_one(first, line);
+      first  = round % PORTS;
+      second = (round + 1) % PORTS;
+      queue_random_line(first, line);
       done_before         = wr_done[first] + wr_done[second];
       inject_line[first]  = line;
       inject_wr[first]    = 1'b1;
@@ -861,14 +861,9 @@ module tb_map_arb_env
     int unsigned                     stream_before;
     int unsigned                     waited;
     for (int round = 0; round < 4; round++) begin
-      streamer    = round % PORTS;
-      single      = (round + 1) % PORTS;
-      cfg.rt_en   = 1'b0;
-      use_pool    = 1'b0;
-      retire_rate = 0;
-      idle_traffic();
-      line = LineAddrWidth'({$urandom, $urandom});
-      queue_one(streamer, line);
+      streamer = round % PORTS;
+      single   = (round + 1) % PORTS;
+      queue_random_line(streamer, line);
 
       stream_line         = line;
       stream_wr[streamer] = 1'b1;
@@ -907,14 +902,9 @@ module tb_map_arb_env
     int unsigned                     done_before;
     int unsigned                     waited;
     for (int round = 0; round < 4; round++) begin
-      first       = round % PORTS;
-      second      = (round + 1) % PORTS;
-      cfg.rt_en   = 1'b0;
-      use_pool    = 1'b0;
-      retire_rate = 0;
-      idle_traffic();
-      line = LineAddrWidth'({$urandom, $urandom});
-      queue_one(first, line);
+      first  = round % PORTS;
+      second = (round + 1) % PORTS;
+      queue_random_line(first, line);
       keep_valid          = 1'b1;
       keep_line           = line;
       done_before         = wr_done[second];

@@ -491,6 +491,13 @@ module tb_pdc_models
     return align(mclk + cfg.zqinit + 4, 0);
   endfunction
 
+  // Fresh configuration and script, up to the end of init
+  function automatic longint start_case(logic [13:0] mr5 = 14'h0400, bit skip_zqcl = 1'b0);
+    new_cfg();
+    clear_script();
+    return script_init(mr5, skip_zqcl);
+  endfunction
+
   function automatic longint script_end();
     longint last = 0;
     foreach (command_at[m]) if (m > last) last = m;
@@ -542,9 +549,7 @@ module tb_pdc_models
   task automatic violation_act_pair(int unsigned first_bg, int unsigned bg, int unsigned bank,
                                     int unsigned distance, string rule);
     longint t;
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, first_bg, 0, 1);
     if (rule == "tRCD") read(t + cfg.rcd - 2, 0, first_bg, 0, 0);
     else activate(t + distance, 0, bg, bank, 1);
@@ -586,9 +591,7 @@ module tb_pdc_models
     run("dm round trip");
 
     // Write DBI
-    new_cfg();
-    clear_script();
-    t = script_init(14'h0800);
+    t = start_case(14'h0800);
     activate(t, LastRank, 1, 3, 'h0777);
     w = align(t + cfg.rcd, write_phase());
     write(w, LastRank, 1, 3, 'h100);
@@ -623,9 +626,7 @@ module tb_pdc_models
     run("read return delay and gaps");
 
     // Legal stream at the minimum distances
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 10);
     activate(t + 6, 0, 1, 0, 20);
     activate(t + 13, 0, 0, 1, 30);
@@ -672,9 +673,7 @@ module tb_pdc_models
     violation_act_pair(0, 1, 0, 4, "tRRD_S");
     violation_act_pair(0, 0, 1, 6, "tRRD_L");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     put(t + 34, 0, CmdPre, 0, 0);
     finish("tRAS", "tRAS");
@@ -697,25 +696,19 @@ module tb_pdc_models
     activate(t + 50, 0, 0, 0, 2);
     finish("tRP", "tRP");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     read(t + 31, 0, 0, 0, 0);
     put(t + 36, 0, CmdPre, 0, 0);
     finish("tRTP", "tRTP");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     write(t + 15, 0, 0, 0, 0);
     put(t + 45, 0, CmdPre, 0, 0);
     finish("write recovery", "tWR");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     activate(t + 6, 0, 1, 0, 1);
     read(t + 21, 0, 0, 0, 0);
@@ -723,17 +716,13 @@ module tb_pdc_models
     check_timing = 1'b0;
     finish("tCCD_S", "tCCD_S");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     read(t + 21, 0, 0, 0, 0);
     read(t + 25, 0, 0, 0, 8);
     finish("tCCD_L", "tCCD_L");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     activate(t + 7, 0, 1, 0, 1);
     activate(t + 14, 0, 0, 1, 1);
@@ -741,35 +730,27 @@ module tb_pdc_models
     activate(t + 28, 0, 0, 2, 1);
     finish("tFAW", "tFAW");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     activate(t + 6, 0, 1, 0, 1);
     write(t + 21, 0, 0, 0, 0);
     read(t + 37, 0, 1, 0, 0);
     finish("tWTR_S", "tWTR_S");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     write(t + 21, 0, 0, 0, 0);
     read(t + 41, 0, 0, 0, 0);
     finish("tWTR_L", "tWTR_L");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     read(t + 21, 0, 0, 0, 0);
     write(t + 29, 0, 0, 0, 8);
     finish("read-to-write turnaround", "read-to-write");
 
     if (Ranks > 1) begin
-      new_cfg();
-      clear_script();
-      t = script_init();
+      t = start_case();
       activate(t, 0, 0, 0, 1);
       activate(t + 2, 1, 0, 0, 1);
       read(t + 21, 0, 0, 0, 0);
@@ -778,36 +759,26 @@ module tb_pdc_models
     end
 
     // Maintenance timing
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     put(t, 0, CmdRef);
     put(t + 300, 0, CmdRef);
     finish("tRFC", "tRFC");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     mode_register(t, 0, 1, mr_image[1]);
     mode_register(t + 6, 0, 1, mr_image[1]);
     finish("tMRD", "tMRD");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     mode_register(t, 0, 1, mr_image[1]);
     activate(t + 20, 0, 0, 0, 1);
     finish("tMOD", "tMOD");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t - 40, 0, 0, 0, 1);
     finish("tZQinit", "tZQinit");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     put(t, 0, CmdZqcs);
     activate(t + 100, 0, 0, 0, 1);
     finish("tZQCS", "tZQCS");
@@ -819,78 +790,56 @@ module tb_pdc_models
     cfg.xpr = 385;
     finish("tXPR", "tXPR");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     self_refresh(t, 0, 20);
     activate(t + 320, 0, 0, 0, 1);
     finish("tXS", "tXS");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     self_refresh(t, 0, 20);
     activate(t + 420, 0, 0, 0, 1);
     read(t + 621, 0, 0, 0, 0);
     finish("tXSDLL", "tXSDLL");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     self_refresh(t, 0, 4);
     finish("tCKESR", "tCKESR");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     mode_register(t, 0, 0, mr_image[0]);
     activate(t + 30, 0, 0, 0, 1);
     read(t + 45, 0, 0, 0, 0);
     finish("tDLLK", "tDLLK");
 
-    new_cfg();
-    clear_script();
-    t               = script_init();
+    t               = start_case();
     reset_high_mclk = 100;
     finish("RESET_n wait", "T_INIT_RESET");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     reset_high_mclk += 100;
     finish("CKE wait", "T_INIT_CKE", Ranks);
 
     // Bank state
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     activate(t + 60, 0, 0, 0, 2);
     finish("ACT to open bank", "bank state");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     read(t + 21, 0, 0, 0, 0);
     finish("RD to closed bank", "bank state");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     put(t + 60, 0, CmdRef);
     finish("REF with bank open", "bank state");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 1, 2, 1);
     mode_register(t + 60, 0, 1, mr_image[1]);
     finish("MRS with bank open", "bank state");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     self_refresh(t, 0, 40);
     activate(t + 10, 0, 0, 0, 1);
     finish("command in self-refresh", "command with CKE low");
@@ -903,55 +852,41 @@ module tb_pdc_models
     put(t + 2100, 0, CmdPre, 0, 0);
     finish("refresh postponed past 8", "refresh debt", Ranks);
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     for (int i = 0; i < 9; i++) put(t + i * cfg.rfc, 0, CmdRef);
     finish("refresh pulled in past 8", "refresh pull-in");
 
     // DFI protocol
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     write(t + 15, 0, 0, 0, 0);
     for (int i = 0; i < 4; i++) wrdata_en_at.delete(t + 15 + cfg.tphy_wrlat + i);
     finish("missing wrdata_en", "wrdata_en window");
 
-    new_cfg();
-    clear_script();
-    t                  = script_init();
+    t                  = start_case();
     rddata_en_at[t+10] = 1'b1;
     rddata_en_at[t+11] = 1'b1;
     finish("rddata_en without READ", "rddata_en window");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     write(t + 15, 0, 0, 0, 0);
     for (int i = 0; i < 6; i++) odt_at.delete(t + 15 + cfg.cwl - 2 + i);
     finish("missing ODT", "ODT window");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     read(t + 15, 0, 0, 0, 0);
     command_at[t+15].address[11] = 1'b1;
     finish("unnamed address bit", "address field");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     activate(t, 0, 0, 0, 1);
     write(t + 16, 0, 0, 0, 0);
     finish("WRITE on wrong phase", "CAS phase");
 
     if (Ranks > 1) begin
-      new_cfg();
-      clear_script();
-      t = script_init();
+      t = start_case();
       put(t, 0, CmdRef);
       put(t, 1, CmdRef);
       finish("two ranks on one phase", "one command per phase");
@@ -959,9 +894,7 @@ module tb_pdc_models
 
     // Bank groups of the build
     if (DeviceWidth == 8) begin
-      new_cfg();
-      clear_script();
-      t = script_init();
+      t = start_case();
       for (int g = 0; g < 4; g++) activate(t + g * cfg.rrd_s, 0, g, 1, 100 + g);
       for (int g = 0; g < 4; g++) read(t + 33 + g * cfg.ccd_s, 0, g, 1, 'h080);
       for (int g = 0; g < 4; g++) write(t + 63 + g * cfg.ccd_s, 0, g, 1, 'h080);
@@ -969,36 +902,26 @@ module tb_pdc_models
       reset_models();
       run("four bank groups");
 
-      new_cfg();
-      clear_script();
-      t = script_init();
+      t = start_case();
       activate(t, 0, 3, 0, 1);
       activate(t + 6, 0, 3, 3, 1);
       finish("tRRD_L in bank group 3", "tRRD_L");
     end else begin
-      new_cfg();
-      clear_script();
-      t = script_init();
+      t = start_case();
       activate(t, 0, 2, 0, 1);
       finish("BG1 set on x16", "address field");
     end
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     set_cke(t, 0, 1'b0);
     set_cke(t + 20, 0, 1'b1);
     finish("power-down entry", "power-down");
 
-    new_cfg();
-    clear_script();
-    t = script_init(14'h0400, 1'b1);
+    t = start_case(14'h0400, 1'b1);
     activate(t, 0, 0, 0, 1);
     finish("ACT before ZQCL", "init sequence");
 
-    new_cfg();
-    clear_script();
-    t = script_init();
+    t = start_case();
     put(t, 0, CmdRef);
     command_at[t].address[16:14] = 3'b111;
     finish("NOP encoding", "command encoding");
@@ -1010,9 +933,7 @@ module tb_pdc_models
     mr_image[0] = 14'h0730;
     finish("MR0 CL differs from T_CL", "MR0 CL", Ranks);
 
-    new_cfg();
-    clear_script();
-    t = script_init(14'h0800);
+    t = start_case(14'h0800);
     activate(t, 0, 0, 0, 1);
     write(t + 15, 0, 0, 0, 0);
     w                      = t + 15 + cfg.tphy_wrlat + cfg.tphy_wrdata;
@@ -1020,9 +941,7 @@ module tb_pdc_models
     wrdata_at[w].mask[0]   = 1'b0;
     finish("write DBI byte not inverted", "write DBI encoding");
 
-    new_cfg();
-    clear_script();
-    t = script_init(14'h0000);
+    t = start_case(14'h0000);
     activate(t, 0, 0, 0, 1);
     write(t + 15, 0, 0, 0, 0);
     wrdata_at[t+15+cfg.tphy_wrlat+cfg.tphy_wrdata+1].mask[0] = 1'b1;
@@ -1030,15 +949,11 @@ module tb_pdc_models
 
     // The checker sees complete at sample delay + 2, so RESET_n and the rank 0
     // MRS at mclk 1030 come early, and the rank 1 MRS at 1032 does not.
-    new_cfg();
-    clear_script();
-    t                       = script_init();
+    t                       = start_case();
     cfg.init_complete_delay = 513;
     finish("command before init complete", "init handshake", 2);
 
-    new_cfg();
-    clear_script();
-    t                       = script_init();
+    t                       = start_case();
     cfg.init_complete_delay = 150;
     finish("RESET_n before init complete", "init handshake");
 

@@ -340,13 +340,7 @@ module tb_pdc_timing
     case (cmd.op)
       CMD_ACT:                                       open_row[r][cmd.bg][cmd.bank] = 1'b1;
       CMD_PRE:                                       open_row[r][cmd.bg][cmd.bank] = 1'b0;
-      CMD_PREA: begin
-        for (int g = 0; g < BankGroupsMax; g++) begin
-          for (int b = 0; b < BanksPerGroup; b++) begin
-            open_row[r][g][b] = 1'b0;
-          end
-        end
-      end
+      CMD_PREA:                                      open_row[r] = '{default: 1'b0};
       CMD_SRE: begin
         maint_op[r]          = CMD_SRX;
         self_refresh_hold[r] = $urandom_range(0, 20);
@@ -422,11 +416,7 @@ module tb_pdc_timing
     for (int r = 0; r < RanksMax; r++) begin
       maint_pending[r]     = 1'b0;
       self_refresh_hold[r] = 0;
-      for (int g = 0; g < BankGroupsMax; g++) begin
-        for (int b = 0; b < BanksPerGroup; b++) begin
-          open_row[r][g][b] = 1'b0;
-        end
-      end
+      open_row[r]          = '{default: 1'b0};
     end
     write_mode  = 1'b0;
     read_phase  = $urandom_range(0, 1);

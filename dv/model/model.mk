@@ -12,14 +12,20 @@ MODEL_THREADS ?= 2
 # Runs
 # -----------------------------------------------------------------------------
 
-# The pick model runs twice. pdc_pick_bank sends six requests to one row of
-# one bank, enough for five real-time reads to pass an expired entry.
-MODEL_RUNS := pdc_hazard pdc_pick pdc_pick_bank
+# The pick model runs three times, each small enough to finish within five
+# minutes on two threads of a loaded machine. pdc_pick spreads three requests
+# over two banks of one row, pdc_pick_rows over two rows of one bank, and
+# pdc_pick_bank sends six requests to one row of one bank, enough for five
+# real-time reads to pass an expired entry.
+MODEL_RUNS := pdc_hazard pdc_pick pdc_pick_rows pdc_pick_bank
 
 MODEL_SOURCE_pdc_hazard    := dv/model/pdc_hazard.m
 MODEL_SOURCE_pdc_pick      := dv/model/pdc_pick.m
+MODEL_SOURCE_pdc_pick_rows := dv/model/pdc_pick.m
 MODEL_SOURCE_pdc_pick_bank := dv/model/pdc_pick.m
 
+MODEL_EDIT_pdc_pick      := -e 's/^\(  ROWS: *\)2;/\11;/'
+MODEL_EDIT_pdc_pick_rows := -e 's/^\(  ONE_BANK: *\)false;/\1true;/'
 MODEL_EDIT_pdc_pick_bank := -e 's/^\(  REQUESTS: *\)3;/\16;/' -e 's/^\(  ONE_BANK: *\)false;/\1true;/' \
                             -e 's/^\(  ROWS: *\)2;/\11;/'
 
@@ -27,17 +33,20 @@ MODEL_EDIT_pdc_pick_bank := -e 's/^\(  REQUESTS: *\)3;/\16;/' -e 's/^\(  ONE_BAN
 # pick model stops on a stuttering state.
 MODEL_DEADLOCK_pdc_hazard    := off
 MODEL_DEADLOCK_pdc_pick      := stuttering
+MODEL_DEADLOCK_pdc_pick_rows := stuttering
 MODEL_DEADLOCK_pdc_pick_bank := stuttering
 
 # The pick model trades memory for time to stay within five minutes
 MODEL_FLAGS_pdc_hazard    :=
 MODEL_FLAGS_pdc_pick      := --pack-state off
+MODEL_FLAGS_pdc_pick_rows := --pack-state off
 MODEL_FLAGS_pdc_pick_bank := --pack-state off
 
 # Switches cleared one at a time; each must give a counterexample
 REPLAY_pdc_hazard    := WRITE_HOLD IN_SPLIT_COMPARE READ_DEPENDS RETRY_LOOKS_UP PARK_ORDER
-REPLAY_pdc_pick      := KILL_STALE SKIP_TOUCHED HIT_FROM_COMMAND DEP_MASK_ISSUING TURN_NEEDS_BANK \
-                        ONE_AGE_PER_RANK RESERVED_WAITS RT_WAITS_FOR_AGE
+REPLAY_pdc_pick      := KILL_STALE SKIP_TOUCHED HIT_FROM_COMMAND DEP_MASK_ISSUING ONE_AGE_PER_RANK \
+                        RT_WAITS_FOR_AGE
+REPLAY_pdc_pick_rows := TURN_NEEDS_BANK RESERVED_WAITS
 REPLAY_pdc_pick_bank := FREE_TAKE_NO_RT SPACED_HANDOVER
 
 .PHONY: model model-replay $(addprefix model-,$(MODEL_RUNS))
@@ -50,6 +59,7 @@ model: $(addprefix model-,$(MODEL_RUNS)) model-replay
 $(addprefix model-,$(MODEL_RUNS)): model-%:
 	@mkdir -p $(MODEL_DIR)
 	sed -e '' $(MODEL_EDIT_$*) $(MODEL_SOURCE_$*) > $(MODEL_DIR)/$*.m
+	test $$(diff $(MODEL_SOURCE_$*) $(MODEL_DIR)/$*.m | grep -c '^>') -eq $(words $(filter -e,$(MODEL_EDIT_$*)))
 	$(RUMUR) --threads $(MODEL_THREADS) --deadlock-detection $(MODEL_DEADLOCK_$*) \
 	  $(MODEL_FLAGS_$*) --output $(MODEL_DIR)/$*.c $(MODEL_DIR)/$*.m
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c -lpthread
@@ -68,6 +78,7 @@ model-replay:
 	  sed -e '' $(MODEL_EDIT_$(run)) -e "s/^\(  $$switch: *\)true;/\1false;/" \
 	    $(MODEL_SOURCE_$(run)) > $$name.m; \
 	  grep -q "^  $$switch: *false;" $$name.m; \
+	  test $$(diff $(MODEL_SOURCE_$(run)) $$name.m | grep -c '^>') -eq $(words -e $(filter -e,$(MODEL_EDIT_$(run)))); \
 	  $(RUMUR) --quiet --threads $(MODEL_THREADS) --deadlock-detection $(MODEL_DEADLOCK_$(run)) \
 	    $(MODEL_FLAGS_$(run)) --output $$name.c $$name.m; \
 	  $(MODEL_CC) $(MODEL_CFLAGS) -o $$name $$name.c -lpthread; \
@@ -75,5 +86,6 @@ model-replay:
 	    echo "$(run) with $$switch cleared: no counterexample"; exit 1; \
 	  fi; \
 	  grep -q "error trace for the error" $$name.log; \
-	  echo "$(run) with $$switch cleared: $$(grep -A2 'error trace for the error' $$name.log | tail -1 | sed 's/^[[:space:]]*//')"; \
+	  echo "$(run) with $$switch cleared: $$(grep -A2 'error trace for the error' $$name.log | tail -1 | sed 's/^[[:space:]]*//')" \
+	    "($$(grep -c '^Rule ' $$name.log) steps)"; \
 	done;)

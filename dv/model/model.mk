@@ -8,6 +8,10 @@ MODEL_CC      ?= gcc
 MODEL_CFLAGS  := -O2 -mcx16 -std=gnu11
 MODEL_THREADS ?= 2
 
+# Replays run on one thread, so the search stays breadth-first and every
+# counterexample is a shortest one, the same in every run
+REPLAY_THREADS ?= 1
+
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
@@ -79,7 +83,7 @@ model-replay:
 	    $(MODEL_SOURCE_$(run)) > $$name.m; \
 	  grep -q "^  $$switch: *false;" $$name.m; \
 	  test $$(diff $(MODEL_SOURCE_$(run)) $$name.m | grep -c '^>') -eq $(words -e $(filter -e,$(MODEL_EDIT_$(run)))); \
-	  $(RUMUR) --quiet --threads $(MODEL_THREADS) --deadlock-detection $(MODEL_DEADLOCK_$(run)) \
+	  $(RUMUR) --quiet --threads $(REPLAY_THREADS) --deadlock-detection $(MODEL_DEADLOCK_$(run)) \
 	    $(MODEL_FLAGS_$(run)) --output $$name.c $$name.m; \
 	  $(MODEL_CC) $(MODEL_CFLAGS) -o $$name $$name.c -lpthread; \
 	  if $$name > $$name.log 2>&1; then \

@@ -17,6 +17,14 @@ VERILATOR       ?= verilator
 SLANG           ?= slang
 YOSYS           ?= yosys
 
+# Verilator's C++ goes through ccache where it is installed, so the runtime
+# library and the headers it shares are compiled once. The cache sits in the
+# build folder because CI runs with an empty HOME.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE   ?= ccache
+export CCACHE_DIR ?= $(BUILD_DIR)/ccache
+endif
+
 .PHONY: all ci lint test elab formal model mutants coverage synth pnr gate format clean
 all: lint test elab
 
@@ -54,6 +62,10 @@ elab-%:
 # Tests: unit benches and the top-level testbench
 # -----------------------------------------------------------------------------
 
+# Benches whose runs take seconds compile their C++ unoptimized, which
+# halves the build. It is added to their Verilator command lines.
+UNIT_CXX_UNOPTIMIZED := -MAKEFLAGS OPT_FAST=-O0
+
 UNIT_TARGETS :=
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/dv.mk
@@ -78,8 +90,8 @@ formal: $(FORMAL_TARGETS)
 # One target per mutant, so the runs share the job slots of the caller, and
 # the verdicts are tallied once all have run. Mutants whose tests build
 # longest start first.
-MUTANT_LONG_TESTS := unit-map_arb unit-sched-default unit-axi_port-dq16 unit-timing-x8_r2 \
-                     unit-csr-default unit-csr-p2_d16 unit-axi_port-dq64 unit-datapath-default
+MUTANT_LONG_TESTS := unit-sched-default unit-map_arb unit-timing-x8_r2 unit-csr-p2_d16 \
+                     unit-csr-default unit-axi_port-dq64 unit-axi_port-dq16 unit-datapath-default
 MUTANT_IDS         = $(shell awk -F'\t' -v long="$(MUTANT_LONG_TESTS)" \
                        'BEGIN { count = split(long, names, " "); for (i = 1; i <= count; i++) rank[names[i]] = i } \
                         $$1 ~ /^M[0-9]/ { print ($$8 in rank ? rank[$$8] : count + 1), NR, $$1 }' \

@@ -59,7 +59,10 @@ coverage:
 	 $(MAKE) --no-print-directory cov-report; report=$$?; \
 	 test $$all -eq 0 && test $$results -eq 0 && test $$report -eq 0
 
-cov-all: cov-builds cov-units cov-top
+# The runs of a build are listed ahead of the unit benches, so they take the
+# free job slots as soon as their build is made and the longest run starts
+# early instead of ending the step.
+cov-all: cov-builds cov-top cov-units
 
 # -----------------------------------------------------------------------------
 # Top-level testbench with coverage, one binary per build

@@ -13,7 +13,13 @@ cd "$(dirname "$0")/../.."
 root=$PWD
 table=dv/mutants/mutants.tsv
 work=${BUILD_DIR:-$root/build}/mutants
-limit=${MUTANT_TIMEOUT:-1200}
+
+# Wall-clock limit of one mutant, build and run. The slowest, a scheduler
+# bench mutant, takes about 150 s on two idle cores and twice that beside
+# the other CI steps on them, so 1,800 s leaves a margin of six. A live test
+# ends on its cycle watchdog, so only a hang that stops simulated time can
+# reach the limit.
+limit=${MUTANT_TIMEOUT:-1800}
 mode=both
 case ${1:-} in
   --run | --report)
@@ -72,8 +78,10 @@ run_one() {
     BUILD_DIR="$copy/build" "$test" >"$copy/run.log" 2>&1 </dev/null
   status=$?
 
-  # Compile errors from Verilator or the C++ compiler, not a failing run
-  if grep -q -E '%Error: Exiting due to|\.(cpp|h):[0-9]+:[0-9]+: error:' "$copy/run.log"; then
+  # Build errors from Verilator, the C++ compiler or the linker, not a failing
+  # run. Verilator ends every failed build with "Command Failed".
+  if grep -q -E '%Error: (Exiting due to|Command Failed)|\.(c|cpp|h):[0-9]+:[0-9]+: (fatal )?error:' \
+    "$copy/run.log"; then
     verdict="broken	build error, not a kill"
   elif ((status == 124)); then
     verdict="survived	wall-clock time-out, not a kill"

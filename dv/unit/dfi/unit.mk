@@ -4,7 +4,8 @@
 
 DFI_UNIT_DIR   := $(BUILD_DIR)/unit/dfi
 DFI_UNIT_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps +define+PDC_ASSERT_ON \
-                  -Wno-fatal -Wno-lint -Wno-style --top-module tb_pdc_dfi_maint
+                  -Wno-fatal -Wno-lint -Wno-style --top-module tb_pdc_dfi_maint \
+                  $(UNIT_CXX_UNOPTIMIZED)
 
 .PHONY: unit-dfi
 UNIT_TARGETS += unit-dfi

@@ -4,7 +4,8 @@
 
 MAP_ARB_DIR   := $(BUILD_DIR)/unit/map_arb
 MAP_ARB_FLAGS := --binary --timing --assert -j 2 +define+PDC_ASSERT_ON \
-                 -Wno-fatal -Wno-lint -Wno-style --top-module tb_pdc_map_arb
+                 -Wno-fatal -Wno-lint -Wno-style --top-module tb_pdc_map_arb \
+                 $(UNIT_CXX_UNOPTIMIZED)
 
 .PHONY: unit-map_arb
 UNIT_TARGETS += unit-map_arb

@@ -62,9 +62,12 @@ elab-%:
 # Tests: unit benches and the top-level testbench
 # -----------------------------------------------------------------------------
 
-# Benches whose runs take seconds compile their C++ unoptimized, which
-# halves the build. It is added to their Verilator command lines.
+# C++ optimization of the unit benches, added to their Verilator command
+# lines. Benches whose runs take seconds build unoptimized, which halves the
+# build. The scheduler bench runs for half a minute, and -O1 builds it a
+# fifth faster than the default -Os at the same run time.
 UNIT_CXX_UNOPTIMIZED := -MAKEFLAGS OPT_FAST=-O0
+UNIT_CXX_LIGHT       := -MAKEFLAGS OPT_FAST=-O1
 
 UNIT_TARGETS :=
 -include $(wildcard dv/unit/*/unit.mk)

@@ -4,7 +4,8 @@
 
 MODELS_DIR    := $(BUILD_DIR)/models
 MODELS_FLAGS  := --binary --timing --assert -j 2 +define+PDC_ASSERT_ON \
-                 -Wno-fatal -Wno-lint -Wno-style --top-module tb_pdc_models
+                 -Wno-fatal -Wno-lint -Wno-style --top-module tb_pdc_models \
+                 $(UNIT_CXX_UNOPTIMIZED)
 MODELS_BUILDS := dq64_x16_r2 dq16_x8_r1
 MODELS_PARAMS_dq64_x16_r2 := -GDQ_WIDTH=64 -GDEVICE_WIDTH=16 -GRANKS=2
 MODELS_PARAMS_dq16_x8_r1  := -GDQ_WIDTH=16 -GDEVICE_WIDTH=8 -GRANKS=1

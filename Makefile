@@ -90,22 +90,29 @@ FORMAL_TARGETS :=
 
 formal: $(FORMAL_TARGETS)
 
-# One target per mutant, so the runs share the job slots of the caller, and
-# the verdicts are tallied once all have run. Mutants whose tests build
-# longest start first.
+# One target per test, so the tests share the job slots of the caller, and
+# the verdicts are tallied once all have run. The mutants of a test run one
+# after another in one copy, so all but the first reuse its C++ from ccache.
+# Tests whose benches build longest start first.
 MUTANT_LONG_TESTS := unit-sched-default unit-map_arb unit-timing-x8_r2 unit-csr-p2_d16 \
                      unit-csr-default unit-axi_port-dq64 unit-axi_port-dq16 unit-datapath-default
-MUTANT_IDS         = $(shell awk -F'\t' -v long="$(MUTANT_LONG_TESTS)" \
+MUTANT_ORDER       = awk -F'\t' -v long="$(MUTANT_LONG_TESTS)" \
                        'BEGIN { count = split(long, names, " "); for (i = 1; i <= count; i++) rank[names[i]] = i } \
-                        $$1 ~ /^M[0-9]/ { print ($$8 in rank ? rank[$$8] : count + 1), NR, $$1 }' \
-                       dv/mutants/mutants.tsv | sort -k1,1n -k2,2n | cut -d" " -f3)
+                        $$1 ~ /^M[0-9]/ { print ($$8 in rank ? rank[$$8] : count + 1), NR, $$1, $$8 }' \
+                       dv/mutants/mutants.tsv | sort -k1,1n -k2,2n
+MUTANT_IDS         = $(shell $(MUTANT_ORDER) | cut -d" " -f3)
+MUTANT_TESTS       = $(shell $(MUTANT_ORDER) | awk '!seen[$$4]++ { print $$4 }')
 MUTANT_JOBS       ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 MUTANT_PARALLEL    = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(MUTANT_JOBS))
 
 mutants:
 	@rm -rf $(BUILD_DIR)/mutants
-	@$(MAKE) --no-print-directory -k $(MUTANT_PARALLEL) $(addprefix mutant-,$(MUTANT_IDS)); \
+	@$(MAKE) --no-print-directory -k $(MUTANT_PARALLEL) $(addprefix mutant-test-,$(MUTANT_TESTS)); \
 	 runs=$$?; dv/mutants/run.sh --report $(MUTANT_IDS) && test $$runs -eq 0
+
+mutant-test-%:
+	@dv/mutants/run.sh --run $$(awk -F'\t' -v test=$* '$$1 ~ /^M[0-9]/ && $$8 == test { print $$1 }' \
+	   dv/mutants/mutants.tsv)
 
 mutant-%:
 	@dv/mutants/run.sh --run $*

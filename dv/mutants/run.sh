@@ -5,7 +5,7 @@
 # Usage: run.sh [--run | --report] [ID...]   (every row when no ID is given)
 # --run applies and runs the mutants, --report tallies their verdicts, and
 # without either they run one after another and are tallied. make mutants
-# runs one --run per mutant in parallel. A mutant is killed when its test
+# runs one --run per test in parallel. A mutant is killed when its test
 # fails. A build error, a wall-clock time-out or a missing verdict is reported
 # as such and never counts as a kill.
 set -uo pipefail
@@ -41,10 +41,24 @@ declare -A waiver known
 load_reasons waiver dv/mutants/waivers.tsv
 load_reasons known dv/mutants/known_survivors.tsv
 
-# One mutant in its own copy; the verdict goes to $copy/verdict
+# One mutant; its log and verdict go to $work/$id. The mutants of one test
+# take turns in one copy, so their generated C++ names the same source paths
+# and ccache reuses every file that the fault leaves unchanged.
 run_one() {
+  local id=$1 test=$8
+  local copy=$work/copy-$test
+
+  rm -rf "${work:?}/$id"
+  mkdir -p "$work/$id"
+  (
+    flock 9
+    mutate "$@"
+  ) 9>"$copy.lock"
+}
+
+mutate() {
   local id=$1 unit=$2 kind=$3 file=$4 line=$5 old=$6 new=$7 test=$8
-  local copy=$work/$id current matches status verdict
+  local copy=$work/copy-$test result=$work/$id current matches start status verdict
 
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -55,33 +69,35 @@ run_one() {
   if [[ $current != "$old" ]]; then
     matches=$(sed 's/^[[:space:]]*//' "$copy/$file" | grep -n -x -F -- "$old" | cut -d: -f1)
     if [[ $(wc -w <<<"$matches") -ne 1 ]]; then
-      echo "broken	the drawn line is gone from $file" >"$copy/verdict"
+      echo "broken	the drawn line is gone from $file" >"$result/verdict"
       return
     fi
     line=$matches
   fi
   OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' \
     "$copy/$file"
+  cp "$copy/$file" "$result/"
 
   # A mutant listed in the equivalence table is proved the same design instead
   if grep -q -P "^$id\t" dv/mutants/equivalence/equiv.tsv; then
     if TMPDIR=/tmp timeout "$limit" dv/mutants/equivalence/prove.sh "$id" "$old" "$root" "$copy" \
-      "$copy/eqy" >"$copy/equiv.log" 2>&1 </dev/null; then
-      echo "equivalent	proved equivalent by eqy (dv/mutants/equivalence/equiv.tsv)" >"$copy/verdict"
+      "$result/eqy" >"$result/equiv.log" 2>&1 </dev/null; then
+      echo "equivalent	proved equivalent by eqy (dv/mutants/equivalence/equiv.tsv)" >"$result/verdict"
     else
-      echo "survived	equivalence not proved by eqy, see $copy/equiv.log" >"$copy/verdict"
+      echo "survived	equivalence not proved by eqy, see $result/equiv.log" >"$result/verdict"
     fi
     return
   fi
 
+  start=$SECONDS
   timeout "$limit" make -C "$copy" --no-print-directory PDC_ROOT="$copy" \
-    BUILD_DIR="$copy/build" "$test" >"$copy/run.log" 2>&1 </dev/null
+    BUILD_DIR="$copy/build" "$test" >"$result/run.log" 2>&1 </dev/null
   status=$?
 
   # Build errors from Verilator, the C++ compiler or the linker, not a failing
   # run. Verilator ends every failed build with "Command Failed".
   if grep -q -E '%Error: (Exiting due to|Command Failed)|\.(c|cpp|h):[0-9]+:[0-9]+: (fatal )?error:' \
-    "$copy/run.log"; then
+    "$result/run.log"; then
     verdict="broken	build error, not a kill"
   elif ((status == 124)); then
     verdict="survived	wall-clock time-out, not a kill"
@@ -94,7 +110,7 @@ run_one() {
   else
     verdict="survived	survived $test"
   fi
-  echo "$verdict" >"$copy/verdict"
+  echo "$verdict ($((SECONDS - start)) s)" >"$result/verdict"
 }
 
 ids=()

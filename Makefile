@@ -18,8 +18,9 @@ SLANG           ?= slang
 YOSYS           ?= yosys
 
 # Verilator's C++ goes through ccache where it is installed, so the runtime
-# library and the headers it shares are compiled once. The cache sits in the
-# build folder because CI runs with an empty HOME.
+# library is compiled once and a mutant reuses every file that its fault
+# leaves unchanged. The cache sits in the build folder because CI runs with
+# an empty HOME.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE   ?= ccache
 export CCACHE_DIR ?= $(BUILD_DIR)/ccache

@@ -6,7 +6,11 @@ TB_DIR        := dv/tb
 TB_TEST_LIST  ?= dv/tests/top_tests.txt
 TB_KNOWN_LIST := dv/tests/known_failing.txt
 TB_JOBS       ?= 2
-TB_TIMEOUT    ?= 900
+
+# Wall-clock limit of one run. The longest, be_wait, takes about 200 s alone
+# and may share two cores with four other processes in CI, so the limit is
+# set well above that. The testbench watchdog ends a run that stalls.
+TB_TIMEOUT    ?= 1800
 
 TB_SOURCES := $(TB_DIR)/pdc_dram_cfg_pkg.sv \
               $(TB_DIR)/pdc_ddr4_pkg.sv \

@@ -8,7 +8,7 @@ set -u
 known=$1
 shift
 build_dir=${BUILD_DIR:-build}
-timeout_s=${TB_TIMEOUT:-900}
+timeout_s=${TB_TIMEOUT:-1800}
 jobs=${TOP_JOBS:-1}
 
 # Coverage data and one result file per run, for make coverage

@@ -28,6 +28,7 @@ unit-csr-%: unit-csr-names
 	@mkdir -p $(BUILD_DIR)/unit/csr/$*
 	$(VERILATOR) --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal \
 	  +define+PDC_ASSERT_ON -f dv/unit/csr/tb.f --top-module tb_pdc_csr $(CSR_PARAMS_$*) \
-	  -CFLAGS -I$(PDC_ROOT)/sw $(UNIT_CXX_UNOPTIMIZED) -Mdir $(BUILD_DIR)/unit/csr/$* -o Vtb_pdc_csr \
+	  -CFLAGS -I$(PDC_ROOT)/sw $(UNIT_CXX_UNOPTIMIZED) \
+	  -Mdir $(BUILD_DIR)/unit/csr/$* -o Vtb_pdc_csr \
 	  > $(BUILD_DIR)/unit/csr/$*/build.log 2>&1 || (cat $(BUILD_DIR)/unit/csr/$*/build.log; exit 1)
 	$(BUILD_DIR)/unit/csr/$*/Vtb_pdc_csr +verilator+seed+1

@@ -18,6 +18,7 @@ unit-datapath-%:
 	@mkdir -p $(BUILD_DIR)/unit/datapath/$*
 	$(VERILATOR) --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal --unroll-count 1 \
 	  +define+PDC_ASSERT_ON -f dv/unit/datapath/tb.f --top-module tb_pdc_datapath \
-	  $(DATAPATH_PARAMS_$*) $(UNIT_CXX_UNOPTIMIZED) -Mdir $(BUILD_DIR)/unit/datapath/$* -o Vtb_pdc_datapath \
+	  $(DATAPATH_PARAMS_$*) $(UNIT_CXX_UNOPTIMIZED) \
+	  -Mdir $(BUILD_DIR)/unit/datapath/$* -o Vtb_pdc_datapath \
 	  > $(BUILD_DIR)/unit/datapath/$*/build.log 2>&1 || (cat $(BUILD_DIR)/unit/datapath/$*/build.log; exit 1)
 	$(BUILD_DIR)/unit/datapath/$*/Vtb_pdc_datapath +verilator+seed+1

@@ -17,7 +17,8 @@ unit-sched-%:
 	@mkdir -p $(SCHED_DIR)/$*
 	$(VERILATOR) --binary --timing --assert +define+PDC_ASSERT_ON -Wno-fatal -Wno-lint -Wno-style \
 	  -f dv/unit/sched/tb.f --top-module tb_pdc_sched $(SCHED_PARAMS_$*) \
-	  -Mdir $(SCHED_DIR)/$* -o tb_pdc_sched -j 2 -O1 $(UNIT_CXX_LIGHT) >$(SCHED_DIR)/$*/build.log 2>&1 \
+	  -Mdir $(SCHED_DIR)/$* -o tb_pdc_sched -j 2 -O1 $(UNIT_CXX_LIGHT) \
+	  >$(SCHED_DIR)/$*/build.log 2>&1 \
 	  || (tail -40 $(SCHED_DIR)/$*/build.log; exit 1)
 	$(SCHED_DIR)/$*/tb_pdc_sched +verilator+seed+1 >$(SCHED_DIR)/$*/run.log 2>&1; \
 	  status=$$?; cat $(SCHED_DIR)/$*/run.log; test $$status -eq 0

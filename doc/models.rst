@@ -9,10 +9,11 @@ Two Murphi models check the ordering rules of the controller. The hazard model
 (``dv/model/pdc_hazard.m``) follows the messages of the same-line hazard
 protocol between the ports, ``pdc_map_arb``, the queues and the DRAM. The pick
 model (``dv/model/pdc_pick.m``) steps the two-stage pick of ``pdc_sched`` one
-controller clock at a time, with every table the pick reads and writes. Both
-run under ``make model`` with rumur on two threads, and the C it emits is
-compiled with ``-O2 -mcx16``. Fields of idle entries are undefined to keep
-the state space small.
+controller clock at a time, with every table the pick reads and writes.
+``make model`` runs the hazard model once and the pick model in three
+configurations (section 3.1), each with rumur on two threads, and compiles
+the C that rumur emits with ``-O2 -mcx16``. Fields of idle entries are
+undefined to keep the state space small.
 
 Each rule that a counterexample showed is guarded by a switch at the top of
 its model. The shipped models set every switch, and ``make model`` clears
@@ -120,14 +121,26 @@ with a held line and the answer under an endless same-line stream.
 3.1 Scope
 ---------
 
-The model has one rank with two banks in two bank groups, two rows per bank,
-two read-queue and two write-queue entries, and a run of three requests
-(``pdc_pick``). Each row holds one line, so a read and a write to one bank
-and row collide. ``RT_MAX_LINES`` is 2, the smallest value at which a
-real-time reservation can end without a handover. A second run
-(``pdc_pick_bank``) sends six requests to one row of one bank, the smallest
-run in which 2 x ``RT_MAX_LINES`` + 1 real-time reads can go before an
-expired entry.
+The model has one rank with two banks in two bank groups, up to two rows per
+bank, and two read-queue and two write-queue entries. Each row holds one
+line, so a read and a write to one bank and row collide. ``RT_MAX_LINES`` is
+2, the smallest value at which a real-time reservation can end without a
+handover. ``make model`` runs the model in the three configurations below,
+which ``dv/model/model.mk`` makes by editing the constants at the top of the
+model.
+
+=================  ==========  =============  ========
+Run                Banks used  Rows per bank  Requests
+=================  ==========  =============  ========
+``pdc_pick``       2           1              3
+``pdc_pick_rows``  1           2              3
+``pdc_pick_bank``  1           1              6
+=================  ==========  =============  ========
+
+``pdc_pick_bank`` is the smallest run in which 2 x ``RT_MAX_LINES`` + 1
+real-time reads can go before an expired entry. The full configuration, with
+two banks of two rows and three requests, is not part of ``make model``
+(section 3.5).
 
 One step is one controller clock. Stage 2 chooses a CAS and a row command
 from the stage-1 registers and the ACT-only candidate and registers them, and
@@ -258,18 +271,39 @@ until its CAS, so the model allows more real-time traffic than the port does.
 The model leaves out merge READs and merge slots, refresh and the rank block,
 a second rank, urgency raised by a held write lookup, ``legal_next`` (stage 1
 treats every command as legal in the next clock), read FIFO back-pressure,
-the write turn against a real-time stream, more than three requests over two
-banks, and more than six requests or a second row in the one-bank run. In the
-one-bank run every read depends on the queued write, and writes are queued
-one at a time.
+the write turn against a real-time stream, more than three requests in
+``pdc_pick`` and ``pdc_pick_rows``, and more than six requests in
+``pdc_pick_bank``. In ``pdc_pick_bank`` every read depends on the queued
+write, and writes are queued one at a time.
 
-Neither run reaches a handover past the rank limit (design review C2) or
-lines of two banks that share a count (C7), and three requests cannot show
-the phase lock of design review D1. The row-hit run is one CAS, where the RTL
-lets up to five row hits go ahead of an age holder, so whether those hits
-keep within 2 x ``RT_MAX_LINES`` real-time reads is not checked. The
-stuttering check finds a pipeline that stops, not a cycle of useless
-commands.
+No run reaches a handover past the rank limit (design review C2) or lines of
+two banks that share a count (C7), and three requests cannot show the phase
+lock of design review D1. The row-hit run is one CAS, where the RTL lets up
+to five row hits go ahead of an age holder, so whether those hits keep within
+2 x ``RT_MAX_LINES`` real-time reads is not checked. The stuttering check
+finds a pipeline that stops, not a cycle of useless commands.
+
+The full configuration is left out of ``make model`` because it runs close
+to five minutes on two threads of a loaded machine. ``pdc_pick`` and
+``pdc_pick_rows`` replace it with 549,038 states against its 1,192,398, and
+leave out every case in which two rows of one bank meet a request to the
+other bank. Examples are a PRE of one bank chosen in stage 2 against a row
+command of the other, a row miss in one bank while the age reservation of
+the rank is held in the other, and a bank summary that shows a row conflict
+while the direction follows the entries of the other bank. The full
+configuration is run by hand with ``make model-pdc_pick
+MODEL_EDIT_pdc_pick=`` and passed once (section 4.1).
+
+The verifiers of the three configurations were also compiled with gcov
+(``-O1 --coverage``) outside ``make model`` and run to the end. Of the 2,572
+lines and 1,245 branches of the rules, functions and properties that the full
+configuration reached, ``pdc_pick`` and ``pdc_pick_rows`` together reached
+every line and all branches but one. That branch is the drop of the ACT-only
+candidate given under case 4 of section 4.2, which cannot be taken while
+``SKIP_TOUCHED`` is set. It was counted once in the full configuration by
+counters that two threads update without locks, and a copy of the model that
+stops on that drop passed the full configuration. This measure covers lines
+and branches of the verifier, not combinations of states.
 
 4. Findings
 ===========
@@ -277,25 +311,105 @@ commands.
 4.1 Results
 -----------
 
-The runs below end with no error, and both pick runs reach both cover
-properties. Each verifier ran on two threads of a shared eight-core machine,
-the pick runs under a load average above 20, so the times are longer than on
-an idle machine.
+Each run below was made alone with the make target of its row, on two
+threads of a shared eight-core machine under a load average of 8 to 15. The
+time runs from the start to the end of the target and includes 20 to 30 s of
+generating and compiling the verifier. ``make model`` was not run as one
+command.
 
-=================  ============================  =========  ===========  =====
-Run                Target                        States     Rules fired  Time
-=================  ============================  =========  ===========  =====
-``pdc_hazard``     ``make model-pdc_hazard``     4,376,941  11,268,144   126 s
-``pdc_pick``       ``make model-pdc_pick``       1,192,398  4,612,137    674 s
-``pdc_pick_bank``  ``make model-pdc_pick_bank``  510,901    1,971,401    252 s
-=================  ============================  =========  ===========  =====
+.. list-table::
+   :header-rows: 1
 
-The switch runs of ``make model-replay`` were last made before the offer rule
-of the pick model was narrowed to the oldest expired entry, when every switch
-gave its counterexample, and have not been repeated on the shipped model.
+   * - Run
+     - Target
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - ``pdc_hazard``
+     - ``make model-pdc_hazard``
+     - 4,376,941
+     - 11,268,144
+     - 115 s
+     - no error
+   * - ``pdc_pick``
+     - ``make model-pdc_pick``
+     - 369,609
+     - 1,483,988
+     - 79 s
+     - no error, both covers hit
+   * - ``pdc_pick_rows``
+     - ``make model-pdc_pick_rows``
+     - 179,429
+     - 589,089
+     - 60 s
+     - no error, both covers hit
+   * - ``pdc_pick_bank``
+     - ``make model-pdc_pick_bank``
+     - 510,901
+     - 1,971,401
+     - 114 s
+     - no error, both covers hit
+   * - full configuration
+     - ``make model-pdc_pick MODEL_EDIT_pdc_pick=``
+     - 1,192,398
+     - 4,612,137
+     - 245 s
+     - no error, both covers hit
+
+Two more runs of the pick model were made once each outside ``make model``,
+with one constant changed. They are listed below, with the time that the
+verifier reports for its own search in place of the time of a make target.
+
+=========================  =================  =========  =====  ===============
+Change                     Configuration      States     Time   Result
+=========================  =================  =========  =====  ===============
+``WINDOW_FROM_AHEAD`` set  ``pdc_pick_bank``  283,420    50 s   real-time
+                                                                window fails
+``RT_MAX_LINES`` = 1       1 bank, 2 rows,    1,576,296  315 s  first cover
+                           4 requests                           property not
+                                                                reached, no
+                                                                other error
+=========================  =================  =========  =====  ===============
+
+With ``WINDOW_FROM_AHEAD`` set, the counterexample presents W1, T2, T3, W4 and
+T5 in the order of case 17. At ``RT_MAX_LINES`` = 1 the age bound allows two
+real-time reads before an expired entry, and three can be presented. Every
+real-time reservation end then hands the bank over, so the first cover
+property cannot be reached and the verifier reports it as its one error.
 
 4.2 Counterexamples
 -------------------
+
+``make model-replay`` clears each switch in the run named below and requires
+a counterexample, so each row also shows that its run can reach the fault.
+The replays run on one thread, where the search is breadth-first, so every
+counterexample is a shortest one. Its length is given in model steps, which
+are clocks in the pick model. The fifteen replays took 346 s on the shipped
+models, most of it in compiling, and none took more than 33 s of verifier
+time.
+
+====================  =================  ================  =====  ====
+Switch                Run                Property broken   Steps  Case
+====================  =================  ================  =====  ====
+``WRITE_HOLD``        ``pdc_hazard``     One write per     8      1
+                                         line
+``IN_SPLIT_COMPARE``  ``pdc_hazard``     One write per     7      2
+                                         line
+``READ_DEPENDS``      ``pdc_hazard``     Read data         8      3
+``RETRY_LOOKS_UP``    ``pdc_hazard``     Park order        13     9
+``PARK_ORDER``        ``pdc_hazard``     Park order        12     10
+``KILL_STALE``        ``pdc_pick``       Bank state        4      4
+``SKIP_TOUCHED``      ``pdc_pick``       Bank state        4      11
+``HIT_FROM_COMMAND``  ``pdc_pick``       Row-hit bits      3      7
+``DEP_MASK_ISSUING``  ``pdc_pick``       Order             6      8
+``ONE_AGE_PER_RANK``  ``pdc_pick``       Age reservations  6      13
+``RT_WAITS_FOR_AGE``  ``pdc_pick``       Ownership         6      14
+``TURN_NEEDS_BANK``   ``pdc_pick_rows``  Progress          7      12
+``RESERVED_WAITS``    ``pdc_pick_rows``  Ownership         8      16
+``FREE_TAKE_NO_RT``   ``pdc_pick_bank``  Real-time window  13     19
+``SPACED_HANDOVER``   ``pdc_pick_bank``  Real-time window  12     18
+====================  =================  ================  =====  ====
 
 Each counterexample is given below as a command sequence that a testbench can
 replay without a seed, with its switch, the property it breaks and the test
@@ -317,9 +431,12 @@ another bank or row is named.
 4. ``KILL_STALE`` (pick), bank state. Reads E1 and E2 of closed bank B arrive
    in consecutive clocks and the row command after E1 is refused. In clock k
    the ACT-only candidate of E2 opens B while stage 1 registers an ACT for E1,
-   which would issue to the open bank in clock k + 1. No directed test. The
-   RTL assertion ``ActToClosedBank`` and the device model check it in every
-   simulation.
+   which would issue to the open bank in clock k + 1. The replay reaches
+   only this stage-1 candidate. The drop of the ACT-only candidate by
+   ``KILL_STALE`` cannot be reached while ``SKIP_TOUCHED`` is set, because
+   the request then takes its closed flag after the command to its bank is
+   registered. No directed test. The RTL assertion ``ActToClosedBank`` and
+   the device model check it in every simulation.
 5. No switch. Reads E1 and E2 and write E3 of L expire. E1 reserves B and E3
    holds write mode, which never ends because no WRITE can issue. Only
    entries that may use their bank steer the direction (section 5.3 of the
@@ -351,10 +468,11 @@ another bank or row is named.
     ACT-only candidate in clock k. Stage 1 in clock k + 1 still sees B closed
     and registers an ACT, which issues to the open bank in clock k + 2 unless
     stage 1 leaves out the bank commanded in clock k. Checked as case 4.
-12. ``TURN_NEEDS_BANK`` (pick), progress. Write W of L, a real-time read T of
-    another row of B and a read E of L are queued, and W holds the age
-    reservation of B. If T counts as eligible while it cannot use B, it keeps
-    write mode from starting, and W and E never issue. No directed test.
+12. ``TURN_NEEDS_BANK`` (pick_rows), progress. Write W of L, a real-time
+    read T of another row of B and a read E of L are queued, and W holds the
+    age reservation of B. If T counts as eligible while it cannot use B, it
+    keeps write mode from starting, and W and E never issue. No directed
+    test.
 13. ``ONE_AGE_PER_RANK`` (pick), age reservations. An expired read of bank 0
     and an expired write of bank 1 are offered in one clock, and only one age
     reservation of the rank may be granted. No directed test.
@@ -364,9 +482,9 @@ another bank or row is named.
 15. No switch, the first cover property. E of row R expires while real-time
     read T1 of row R' holds B and T2 of B is queued. The CAS of T1 hands
     nothing over and T2 takes B, and the CAS of T2 hands B to E.
-16. ``RESERVED_WAITS`` (pick), ownership. E of row R holds B, and a write of
-    another row of B is queued, whose PRE must not close the row that E waits
-    for. ``unit-sched`` "Row hits ahead of an age holder".
+16. ``RESERVED_WAITS`` (pick_rows), ownership. E of row R holds B, and a
+    write of another row of B is queued, whose PRE must not close the row
+    that E waits for. ``unit-sched`` "Row hits ahead of an age holder".
 17. ``WINDOW_FROM_AHEAD`` set, real-time window. Expired W1 of L takes B
     freely as real-time read T2 of L is written, and T3 of L is queued. T2's
     CAS hands nothing over, T3 holds B, W4 of L expires and T5 of L is queued

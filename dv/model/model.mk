@@ -53,14 +53,21 @@ REPLAY_pdc_pick      := KILL_STALE SKIP_TOUCHED HIT_FROM_COMMAND DEP_MASK_ISSUIN
 REPLAY_pdc_pick_rows := TURN_NEEDS_BANK RESERVED_WAITS
 REPLAY_pdc_pick_bank := FREE_TAKE_NO_RT SPACED_HANDOVER
 
-.PHONY: model model-replay $(addprefix model-,$(MODEL_RUNS))
+.PHONY: model model-tools model-replay $(addprefix model-,$(MODEL_RUNS))
 model: $(addprefix model-,$(MODEL_RUNS)) model-replay
+
+# rumur may be missing from the machine image. The Debian package is then
+# installed, as .ci/run does for its packages.
+model-tools:
+	@command -v $(RUMUR) > /dev/null || { apt-get update -q && \
+	  DEBIAN_FRONTEND=noninteractive apt-get install -y -q rumur; }
+	@$(RUMUR) --version
 
 # -----------------------------------------------------------------------------
 # Shipped models: must finish with no error
 # -----------------------------------------------------------------------------
 
-$(addprefix model-,$(MODEL_RUNS)): model-%:
+$(addprefix model-,$(MODEL_RUNS)): model-%: model-tools
 	@mkdir -p $(MODEL_DIR)
 	sed -e '' $(MODEL_EDIT_$*) $(MODEL_SOURCE_$*) > $(MODEL_DIR)/$*.m
 	test $$(diff $(MODEL_SOURCE_$*) $(MODEL_DIR)/$*.m | grep -c '^>') -eq $(words $(filter -e,$(MODEL_EDIT_$*)))
@@ -75,7 +82,7 @@ $(addprefix model-,$(MODEL_RUNS)): model-%:
 # Counterexample replays: each cleared switch must fail
 # -----------------------------------------------------------------------------
 
-model-replay:
+model-replay: model-tools
 	@mkdir -p $(MODEL_DIR)/replay
 	@set -e; $(foreach run,$(MODEL_RUNS),for switch in $(REPLAY_$(run)); do \
 	  name=$(MODEL_DIR)/replay/$(run)_$$switch; \

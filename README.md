@@ -151,17 +151,17 @@ pins of the testbench, on seed 1 of the default build unless stated.
 The sign-off checks are listed below. "Plasencia-DDRC Verification Plan" gives
 the tests, proofs and settings behind them.
 
-| Check                                         | Result                                                                           | Target                                                                     |
-|-----------------------------------------------|----------------------------------------------------------------------------------|----------------------------------------------------------------------------|
-| CI time on eight and on two cores             | @@PENDING: make ci summary and wall time on eight and on two cores, by .ci/run@@ | `.ci/run`                                                                  |
-| Unit benches and top-level tests, every build | @@PENDING: runs passed, failed and known-failing, by make coverage@@             | `make coverage`                                                            |
-| Line, branch and cover point coverage         | @@PENDING: line and branch coverage and cover points hit, by make coverage@@     | `make coverage`                                                            |
-| Mutants                                       | @@PENDING: mutants killed, waived and surviving, by make mutants@@               | `make mutants`                                                             |
-| Timing tracker proof                          | @@PENDING: timing tracker proof, by make formal-timing@@                         | `make formal-timing`                                                       |
-| Age bound proof, queue depth 4                | @@PENDING: age-bound proof, by make formal-sched@@                               | `make formal-sched`                                                        |
-| Age bound in simulation                       | @@PENDING: age bound in simulation, by make formal-sched-sim@@                   | `make formal-sched-sim`                                                    |
-| Lint and elaboration                          | passed on every build                                                            | `make lint`, `make elab`                                                   |
-| Murphi models                                 | no error, hazard model 4,376,941 states, pick model 1,192,398 and 510,901 states | `make model-pdc_hazard`, `make model-pdc_pick`, `make model-pdc_pick_bank` |
+| Check                                         | Result                                                                                  | Target                                                                                                 |
+|-----------------------------------------------|-----------------------------------------------------------------------------------------|--------------------------------------------------------------------------------------------------------|
+| CI time on eight and on two cores             | @@PENDING: make ci summary and wall time on eight and on two cores, by .ci/run@@        | `.ci/run`                                                                                              |
+| Unit benches and top-level tests, every build | @@PENDING: runs passed, failed and known-failing, by make coverage@@                    | `make coverage`                                                                                        |
+| Line, branch and cover point coverage         | @@PENDING: line and branch coverage and cover points hit, by make coverage@@            | `make coverage`                                                                                        |
+| Mutants                                       | @@PENDING: mutants killed, waived and surviving, by make mutants@@                      | `make mutants`                                                                                         |
+| Timing tracker proof                          | @@PENDING: timing tracker proof, by make formal-timing@@                                | `make formal-timing`                                                                                   |
+| Age bound proof, queue depth 4                | @@PENDING: age-bound proof, by make formal-sched@@                                      | `make formal-sched`                                                                                    |
+| Age bound in simulation                       | @@PENDING: age bound in simulation, by make formal-sched-sim@@                          | `make formal-sched-sim`                                                                                |
+| Lint and elaboration                          | passed on every build                                                                   | `make lint`, `make elab`                                                                               |
+| Murphi models                                 | no error, hazard model 4,376,941 states, pick model 369,609, 179,429 and 510,901 states | `make model-pdc_hazard`, `make model-pdc_pick`, `make model-pdc_pick_rows`, `make model-pdc_pick_bank` |
 
 7. Synthesis
 ------------
@@ -254,9 +254,13 @@ routed netlist are still open.
   a handover past the rank limit and a count shared by two banks, and their
   row-hit runs are one CAS long ("Plasencia-DDRC Protocol Models", sections 2.4
   and 3.5).
-- `make model-pdc_pick` took 674 s on a loaded machine, above the five minutes
-  allowed for one model, and `make model-replay` has not been run on the
-  current pick model.
+- The cut runs of the pick model do not check two rows of one bank meeting
+  a request to the other bank. The full configuration passes but runs close
+  to five minutes, so it is run only by hand
+  ("Plasencia-DDRC Protocol Models", section 3.5).
+- The replay of `KILL_STALE` covers only the stage-1 candidate path, because
+  its drop of the ACT-only candidate cannot be reached while `SKIP_TOUCHED` is
+  set ("Plasencia-DDRC Protocol Models", section 4.2).
 - A WRITE to the same column of another row releases a parked write for
   nothing, because the CAS carries no row. It costs one lookup.
 - A WRAP read that returns to its first line takes a second read-buffer slot

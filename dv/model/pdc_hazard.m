@@ -16,7 +16,8 @@ const
   FLIGHT:      3;     -- in-flight read tags
 
   -- Protocol switches. The shipped design sets all of them; model.mk clears
-  -- one at a time to replay the counterexamples listed in doc/models.rst.
+  -- one at a time to replay the counterexamples of "Plasencia-DDRC
+  -- Protocol Models", section 4.2.
   WRITE_HOLD:       true;   -- a write that meets a queued write is held
   IN_SPLIT_COMPARE: true;   -- the lookup also compares the line being written
   READ_DEPENDS:     true;   -- a read that meets a queued write waits for it

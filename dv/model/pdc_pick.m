@@ -27,7 +27,8 @@ const
   WINDOW_FROM_AHEAD: false;
 
   -- Design switches. The shipped design sets all of them; model.mk clears
-  -- one at a time to replay the counterexamples listed in doc/models.rst.
+  -- one at a time to replay the counterexamples of "Plasencia-DDRC
+  -- Protocol Models", section 4.2.
   KILL_STALE:       true;   -- stage 2 drops candidates of banks commanded last clock
   SKIP_TOUCHED:     true;   -- stage 1 and the ACT-only offer leave out banks commanded last clock
   HIT_FROM_COMMAND: true;   -- a new entry takes its row-hit bit from the registered ACT or PRE

@@ -682,6 +682,9 @@ Cover property                  Run and scenario it reaches
 ``MergeSlotTaken``              ``unit-sched-default`` lets a higher-class
                                 write take a merge slot ("Rule 2 merge slot
                                 displacement")
+``WriteTurnAgainstRt``          ``unit-sched-default`` gives the writes a turn
+                                against a real-time stream ("Writes behind a
+                                real-time stream")
 ``CoverWriteDbi``               ``target2_rmw`` encodes write DBI
 ``CoverReadDbi``                ``rd_dbi_switch`` decodes read DBI
 ``WriteModeByWatermark``        ``write_mode`` enters write mode at the high

@@ -14,7 +14,10 @@ module pdc_sched
     // WRITEs, or after TURN_CLOCKS clocks when the writes cannot issue. The
     // read turn that follows is bounded the same way.
     parameter int unsigned WRITE_BURST_LIMIT = 16,
-    parameter int unsigned TURN_CLOCKS       = 64
+    parameter int unsigned TURN_CLOCKS       = 64,
+    // An age holder closes the open row of its bank once the row has had
+    // MinRun CAS or RUN_CLOCKS clocks since its ACT
+    parameter int unsigned RUN_CLOCKS        = 32
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -401,7 +404,8 @@ module pdc_sched
   pdc_sched_banks #(
       .DEVICE_WIDTH(DEVICE_WIDTH),
       .RANKS       (RANKS),
-      .QUEUE_DEPTH (QUEUE_DEPTH)
+      .QUEUE_DEPTH (QUEUE_DEPTH),
+      .RUN_CLOCKS  (RUN_CLOCKS)
   ) u_banks (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -8,7 +8,8 @@ module pdc_sched_banks
 #(
     parameter int unsigned DEVICE_WIDTH = 16,
     parameter int unsigned RANKS        = 1,
-    parameter int unsigned QUEUE_DEPTH  = 32
+    parameter int unsigned QUEUE_DEPTH  = 32,
+    parameter int unsigned RUN_CLOCKS   = 32
 ) (
     input logic                 clk_i,
     input logic                 rst_ni,
@@ -325,9 +326,8 @@ module pdc_sched_banks
   // were queued for the row are not cut short by every expired entry. The
   // clock bound ends a run whose hits cannot issue.
   localparam int unsigned MinRun = 4;
-  localparam int unsigned RunClocks = 32;
   localparam int unsigned RunWidth = $clog2(MinRun + 1);
-  localparam int unsigned OpenWidth = $clog2(RunClocks + 1);
+  localparam int unsigned OpenWidth = $clog2(RUN_CLOCKS + 1);
 
   for (genvar b = 0; b < BankIds; b++) begin : g_run
     if (bank_used(b)) begin : g_used
@@ -347,12 +347,12 @@ module pdc_sched_banks
           if (issue_i.cas_valid && (issue_i.cas_bank == Bank) && (run_q < RunWidth'(MinRun))) begin
             run_q <= run_q + 1'b1;
           end
-          if (open_clocks_q < OpenWidth'(RunClocks)) open_clocks_q <= open_clocks_q + 1'b1;
+          if (open_clocks_q < OpenWidth'(RUN_CLOCKS)) open_clocks_q <= open_clocks_q + 1'b1;
         end
       end
 
       assign run_done_o[b] = (run_q >= RunWidth'(MinRun)) ||
-          (open_clocks_q >= OpenWidth'(RunClocks)) || holder_q[b].rt;
+          (open_clocks_q >= OpenWidth'(RUN_CLOCKS)) || holder_q[b].rt;
     end else begin : g_unused
       assign run_done_o[b] = 1'b1;
     end

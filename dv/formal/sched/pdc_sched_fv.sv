@@ -4,13 +4,20 @@
 
 module pdc_sched_fv
   import pdc_pkg::*;
+  import pdc_sched_pkg::*;
 #(
     parameter  int unsigned QUEUE_DEPTH       = pdc_sched_fv_pkg::QueueDepth,
     parameter  int unsigned AGE_LIMIT         = pdc_sched_fv_pkg::AgeLimit,
     parameter  int unsigned FAIR_WINDOW       = pdc_sched_fv_pkg::FairWindow,
     parameter  int unsigned WRITE_BURST_LIMIT = pdc_sched_fv_pkg::WriteBurstLimit,
     parameter  int unsigned TURN_CLOCKS       = pdc_sched_fv_pkg::TurnClocks,
+    parameter  int unsigned RUN_CLOCKS        = pdc_sched_fv_pkg::RunClocks,
+    parameter  int unsigned HOLDER_SERVICE    = pdc_sched_fv_pkg::HolderService,
+    parameter  int unsigned GRANT_GAP         = pdc_sched_fv_pkg::GrantGap,
+    parameter  int unsigned OTHER_GRANTS      = pdc_sched_fv_pkg::OtherGrants,
     parameter  int unsigned AGE_BOUND         = pdc_sched_fv_pkg::AgeBound,
+    // Property groups asserted: service, gap, turns, order
+    parameter  logic [3:0]  CHECKS            = 4'b1111,
     localparam int unsigned EntryBits         = $clog2(QUEUE_DEPTH)
 ) (
     input logic clk_i,
@@ -148,9 +155,10 @@ module pdc_sched_fv
       .RANKS            (1),
       .QUEUE_DEPTH      (QUEUE_DEPTH),
       .MERGE_SLOTS      (1),
-      // Turn limits shrunk so the bound stays within a depth the solver can reach
+      // Limits shrunk so that every term of the bound is a few clocks
       .WRITE_BURST_LIMIT(WRITE_BURST_LIMIT),
-      .TURN_CLOCKS      (TURN_CLOCKS)
+      .TURN_CLOCKS      (TURN_CLOCKS),
+      .RUN_CLOCKS       (RUN_CLOCKS)
   ) u_dut (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -180,21 +188,196 @@ module pdc_sched_fv
       .status_o           (status)
   );
 
+
+  // ===========================================================================
+  // Queue views
+  // ===========================================================================
+
+  // Index 0 is the read queue and 1 the write queue
+  typedef logic [QUEUE_DEPTH-1:0] vec_t;
+  typedef logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] matrix_t;
+
+  vec_t    [1:0] valid;
+  vec_t    [1:0] expired;
+  vec_t    [1:0] leaving;
+  vec_t    [1:0] alloc_here;
+  matrix_t [1:0] older;
+  vec_t    [1:0] oldest;
+  logic    [1:0] has_expired;
+  logic    [1:0] head_leaves;
+
+  assign valid[0]      = u_dut.u_rdq.valid_q;
+  assign valid[1]      = u_dut.u_wrq.valid_q;
+  assign expired[0]    = u_dut.u_rdq.expired_q;
+  assign expired[1]    = u_dut.u_wrq.expired_q;
+  assign leaving[0]    = u_dut.u_rdq.leaving;
+  assign leaving[1]    = u_dut.u_wrq.leaving;
+  assign alloc_here[0] = u_dut.u_rdq.alloc_here;
+  assign alloc_here[1] = u_dut.u_wrq.alloc_here;
+  assign older[0]      = u_dut.u_rdq.older_q;
+  assign older[1]      = u_dut.u_wrq.older_q;
+
+  // Oldest expired entry of each queue, from the age matrix
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      vec_t set;
+      set = valid[q] & expired[q];
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        oldest[q][i] = set[i] && (&(~set | older[q][i] | (vec_t'(1) << i)));
+      end
+      has_expired[q] = |set;
+      head_leaves[q] = |(oldest[q] & leaving[q]);
+    end
+  end
+
+  // ===========================================================================
+  // Age holders
+  // ===========================================================================
+
+  localparam int unsigned ServiceWidth = $clog2(HOLDER_SERVICE + 2);
+  localparam int unsigned GapWidth = $clog2(GRANT_GAP + 2);
+  localparam int unsigned OtherWidth = $clog2(OTHER_GRANTS + 2);
+
+  holder_t [     BankIds-1:0] holder;
+  logic    [       Banks-1:0] age_held;
+  logic    [       Banks-1:0] age_held_q;
+  logic    [       Banks-1:0] grant_bank;
+  logic                       age_any;
+  logic    [             1:0] grant;
+  logic    [EntryBits-1:0]    grant_index;
+
+  assign holder = u_dut.u_banks.holder_q;
+
+  always_comb begin
+    grant       = '0;
+    grant_index = '0;
+    for (int b = 0; b < Banks; b++) begin
+      age_held[b]   = holder[b].valid && !holder[b].rt;
+      grant_bank[b] = age_held[b] && !age_held_q[b];
+      if (grant_bank[b]) begin
+        grant[holder[b].write] = 1'b1;
+        grant_index            = EntryBits'(holder[b].index);
+      end
+    end
+    age_any = |age_held;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_held_q <= '0;
+    end else begin
+      age_held_q <= age_held;
+    end
+  end
+
+  // ===========================================================================
+  // Counters of the local bounds
+  // ===========================================================================
+
+  // Clocks of the current age holder, clocks without a holder while a queue
+  // has an expired entry, and grants of the other queue since the last event
+  // of a queue with an expired entry
+  logic [ServiceWidth-1:0]      service_q;
+  logic [1:0][  GapWidth-1:0]   gap_q;
+  logic [1:0][OtherWidth-1:0]   other_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      service_q <= '0;
+      gap_q     <= '0;
+      other_q   <= '0;
+    end else begin
+      if (!age_any) service_q <= '0;
+      else if (service_q <= ServiceWidth'(HOLDER_SERVICE)) service_q <= service_q + 1'b1;
+
+      for (int q = 0; q < 2; q++) begin
+        if (age_any || !has_expired[q] || head_leaves[q]) gap_q[q] <= '0;
+        else if (gap_q[q] <= GapWidth'(GRANT_GAP)) gap_q[q] <= gap_q[q] + 1'b1;
+
+        if (!has_expired[q]) other_q[q] <= '0;
+        else if (grant[q] || head_leaves[q]) other_q[q] <= OtherWidth'(grant[1-q]);
+        else if (grant[1-q] && (other_q[q] <= OtherWidth'(OTHER_GRANTS))) begin
+          other_q[q] <= other_q[q] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Age order
+  // ===========================================================================
+
+  // Entries ahead of each entry in the previous clock, and the entries that
+  // were written then
+  vec_t    [1:0] valid_q;
+  vec_t    [1:0] alloc_here_q;
+  matrix_t [1:0] older_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      alloc_here_q <= '0;
+      older_q      <= '0;
+    end else begin
+      valid_q      <= valid;
+      alloc_here_q <= alloc_here;
+      older_q      <= older;
+    end
+  end
+
+  logic [1:0] ahead_joined;
+  logic [1:0] order_broken;
+  logic [1:0] grant_behind;
+
+  always_comb begin
+    ahead_joined = '0;
+    order_broken = '0;
+    grant_behind = '0;
+    for (int q = 0; q < 2; q++) begin
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        logic staying;
+        staying = valid[q][j] && valid_q[q][j] && !alloc_here_q[q][j];
+        for (int i = 0; i < QUEUE_DEPTH; i++) begin
+          if (i != j) begin
+            if (staying && valid[q][i] && older[q][i][j] &&
+                !(valid_q[q][i] && older_q[q][i][j] && !alloc_here_q[q][i])) begin
+              ahead_joined[q] = 1'b1;
+            end
+            if (valid[q][i] && valid[q][j] && older[q][i][j] && expired[q][j] &&
+                !expired[q][i]) begin
+              order_broken[q] = 1'b1;
+            end
+          end
+        end
+      end
+      if (grant[q]) begin
+        if (!(valid[q][grant_index] && expired[q][grant_index])) grant_behind[q] = 1'b1;
+        for (int i = 0; i < QUEUE_DEPTH; i++) begin
+          if (valid[q][i] && expired[q][i] && older[q][i][grant_index]) grant_behind[q] = 1'b1;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Tracked entry
   // ===========================================================================
 
+  // Clocks since the entry was written, restarting when it is written again
+
+  logic                q_track;
   logic                track_valid;
   logic [AgeWidth-1:0] track_age_q;
 
-  assign track_valid = track_write_i ? u_dut.u_wrq.valid_q[track_index_i] :
-                                       u_dut.u_rdq.valid_q[track_index_i];
+  assign q_track     = track_write_i;
+  assign track_valid = valid[q_track][track_index_i];
 
-  // Clocks the entry has been valid, saturating one past the bound
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       track_age_q <= '0;
-    end else if (!track_valid) begin
+    end else if (alloc_here[q_track][track_index_i]) begin
+      track_age_q <= AgeWidth'(1);
+    end else if (!track_valid || leaving[q_track][track_index_i]) begin
       track_age_q <= '0;
     end else if (track_age_q <= AgeWidth'(AGE_BOUND)) begin
       track_age_q <= track_age_q + 1'b1;
@@ -227,14 +410,48 @@ module pdc_sched_fv
     end
   end
 
-  assign track_alloc = track_valid && (track_age_q == '0);
+  assign track_alloc = track_valid && (track_age_q == AgeWidth'(1));
 
   // ===========================================================================
   // Properties
   // ===========================================================================
 
+  if (CHECKS[0]) begin : g_service
+    AgeHolderUnique :
+    assert property (@(posedge clk_i) !rst_ni || ((age_held & (age_held - 1'b1)) == '0));
+    HolderServed :
+    assert property (@(posedge clk_i) !rst_ni || (service_q <= ServiceWidth'(HOLDER_SERVICE)));
+  end
+
+  if (CHECKS[1]) begin : g_gap
+    ReadGrantFollows :
+    assert property (@(posedge clk_i) !rst_ni || (gap_q[0] <= GapWidth'(GRANT_GAP)));
+    WriteGrantFollows :
+    assert property (@(posedge clk_i) !rst_ni || (gap_q[1] <= GapWidth'(GRANT_GAP)));
+  end
+
+  if (CHECKS[2]) begin : g_turns
+    ReadTurnKept :
+    assert property (@(posedge clk_i) !rst_ni || (other_q[0] <= OtherWidth'(OTHER_GRANTS)));
+    WriteTurnKept :
+    assert property (@(posedge clk_i) !rst_ni || (other_q[1] <= OtherWidth'(OTHER_GRANTS)));
+  end
+
+  if (CHECKS[3]) begin : g_order
+    AheadNeverJoined : assert property (@(posedge clk_i) !rst_ni || (ahead_joined == '0));
+    ExpiryInOrder : assert property (@(posedge clk_i) !rst_ni || (order_broken == '0));
+    GrantToOldest : assert property (@(posedge clk_i) !rst_ni || (grant_behind == '0));
+    ExpiryOnTime :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     !(track_valid && (track_age_q > AgeWidth'(AGE_LIMIT)) &&
+                       !expired[q_track][track_index_i]));
+  end
+
+`ifndef FORMAL
+  // The bound composed from the properties above, checked in simulation only
   TrackedAgeBound :
   assert property (@(posedge clk_i) !rst_ni || (track_age_q <= AgeWidth'(AGE_BOUND)));
+`endif
 
   TrackedAfterTurn :
   cover property (@(posedge clk_i) rst_ni && read_turn_q && track_alloc);

@@ -1,5 +1,5 @@
 // =============================================================================
-// pdc_sched_fv_pkg.sv : derived age bound of the scheduler harness
+// pdc_sched_fv_pkg.sv : settings and derived bounds of the age proof
 // =============================================================================
 
 package pdc_sched_fv_pkg;
@@ -8,53 +8,62 @@ package pdc_sched_fv_pkg;
   // Harness settings
   // ===========================================================================
 
-  localparam int unsigned QueueDepth = 4;
-  localparam int unsigned AgeLimit = 4;
-  localparam int unsigned FairWindow = 3;
-  localparam int unsigned WriteBurstLimit = 4;
-  localparam int unsigned TurnClocks = 8;
-
-  // Row-hit run limit of pdc_sched_banks
-  localparam int unsigned RunClocks = 32;
+  localparam int unsigned QueueDepth      = 4;
+  localparam int unsigned AgeLimit        = 1;
+  localparam int unsigned FairWindow      = 1;
+  localparam int unsigned WriteBurstLimit = 1;
+  localparam int unsigned TurnClocks      = 2;
+  localparam int unsigned RunClocks       = 2;
 
   // ===========================================================================
-  // Service of one age holder, grant to release
+  // Service of one age holder, first to last clock of its reservation
   // ===========================================================================
 
   // Each command of the holder waits up to FairWindow clocks for legality and
   // three clocks for the tables, because stage 1 skips a bank sent a command
-  // in the two clocks before. A turn lasts at most TurnClocks, and the holder
-  // can wait through one turn of the other direction and lose one of its own
-  // to WriteBurstLimit other WRITEs. A read holder with a queued WRITE to its
-  // line waits for that WRITE and one more turn.
-  localparam int unsigned CommandClocks = FairWindow + 3;
-  localparam int unsigned GrantLag = 3;
-  localparam int unsigned RowRun = RunClocks + 3;
+  // in the two clocks before. The holder can wait through one turn of the
+  // other direction and lose one of its own to WriteBurstLimit other WRITEs.
+  // A read holder with a queued WRITE to its line waits for that WRITE and
+  // one more turn.
+  localparam int unsigned CommandClocks  = FairWindow + 3;
+  localparam int unsigned GrantLag       = 3;
+  localparam int unsigned RowRun         = RunClocks + 3;
   localparam int unsigned HolderCommands = 3 * CommandClocks;
-  localparam int unsigned Turns = 2 * (TurnClocks + 2);
-  localparam int unsigned Dependency = CommandClocks + TurnClocks + 2;
-  localparam int unsigned NextGrant = 1;
-  localparam int unsigned HolderService = GrantLag + RowRun + HolderCommands + Turns +
-      Dependency + NextGrant;
+  localparam int unsigned Turns          = 2 * (TurnClocks + 2);
+  localparam int unsigned Dependency     = CommandClocks + TurnClocks + 2;
+  localparam int unsigned HolderService  = GrantLag + RowRun + HolderCommands + Turns + Dependency;
 
   // ===========================================================================
-  // Holders ahead of the tracked entry
+  // Grants
   // ===========================================================================
 
-  // The one in progress, the older expired entries of the entry's own queue,
-  // and before each grant of that queue three of the other queue. The turn
-  // gives the other queue one contest in two. Each release of a holder of the
-  // head's bank also hides the head for two clocks, until its bank flag
-  // clears, and the other queue can take the rank uncontested in that time.
-  localparam int unsigned HoldersAhead = 1 + (QueueDepth - 1) + 3 * QueueDepth;
+  // A release reaches the bank flags of the entries two clocks later, and the
+  // offer is registered, so the head of a queue in the released bank is
+  // granted in the third clock without a holder.
+  localparam int unsigned GrantGap = 3;
+
+  // Between two events of one queue with an expired entry (its grant, or its
+  // oldest expired entry leaving), the other queue takes the rank while the
+  // new head is not yet offered, and once more in the two clocks after that
+  // holder's release if it held the head's bank, since the stale bank flag
+  // hides the head. It can win one contest on the turn, which may again be
+  // followed by a grant in the hidden clocks. The next contest goes to the
+  // queue.
+  localparam int unsigned OtherGrants = 4;
 
   // ===========================================================================
-  // Bound
+  // Age bound
   // ===========================================================================
 
-  // Expiry, registered offer and grant, then every holder ahead and the
-  // entry's own service, whose release clock covers its leaving the queue
-  localparam int unsigned ExpiryClocks = AgeLimit + 2;
-  localparam int unsigned AgeBound = ExpiryClocks + (HoldersAhead + 1) * HolderService;
+  // An entry expires in its (AgeLimit + 1)-th clock. Its queue then has at
+  // most QueueDepth events before it leaves, one per entry ahead of it and
+  // its own, and the other queue at most OtherGrants grants before each.
+  // Every holder is served within HolderService, and every stretch without a
+  // holder ends within GrantGap clocks in a grant or a queue event.
+  localparam int unsigned ExpiryClocks = AgeLimit + 1;
+  localparam int unsigned Holders      = QueueDepth * (OtherGrants + 1);
+  localparam int unsigned Stretches    = Holders + QueueDepth + 1;
+  localparam int unsigned AgeBound     = ExpiryClocks + Holders * HolderService +
+      Stretches * GrantGap;
 
 endpackage

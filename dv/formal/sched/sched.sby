@@ -1,33 +1,36 @@
 # =============================================================================
-# sched.sby : age bound of the scheduler at queue depth 4
+# sched.sby : local bounds behind the scheduler age bound
 # =============================================================================
-#
-# cover: the write queue fills, a write drain ends and a read turn issues a
-# READ before the tracked entry is written (step 13).
-# bmc: no tracked entry waits more than AgeBound of pdc_sched_fv_pkg (1587
-# clocks, derived there from the offer rules and the harness settings). An
-# age passes it first at step 1591, so depth 124 cannot reach a violation and
-# checks only that the harness elaborates and runs. Deeper runs do not
-# finish. Both tasks stop after 10 minutes, and a time-out fails the target.
 
 [tasks]
 cover
-bmc
+service
+gap
+turns
+order
 
 [options]
 cover: mode cover
-cover: depth 16
-bmc: mode bmc
-bmc: depth 124
-timeout 600
+cover: depth 20
+service: mode prove
+gap: mode prove
+turns: mode prove
+order: mode prove
+timeout 900
 
 [engines]
 cover: smtbmc yices
-bmc: abc bmc3
-bmc: smtbmc bitwuzla
+service: abc pdr
+gap: abc pdr
+turns: abc pdr
+order: abc pdr
 
 [script]
-read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv
+cover: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=0
+service: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=1
+gap: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=2
+turns: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=4
+order: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=8
 prep -top pdc_sched_fv
 flatten
 opt -full

@@ -6,6 +6,7 @@ module tb_pdc_sched_fv #(
     parameter int unsigned FAIR_WINDOW       = pdc_sched_fv_pkg::FairWindow,
     parameter int unsigned WRITE_BURST_LIMIT = pdc_sched_fv_pkg::WriteBurstLimit,
     parameter int unsigned TURN_CLOCKS       = pdc_sched_fv_pkg::TurnClocks,
+    parameter int unsigned RUN_CLOCKS        = pdc_sched_fv_pkg::RunClocks,
     parameter int unsigned AGE_BOUND         = pdc_sched_fv_pkg::AgeBound,
     parameter int unsigned DIRECTED          = 0
 );
@@ -33,6 +34,9 @@ module tb_pdc_sched_fv #(
   int unsigned                 cycle;
   int unsigned                 requests;
   int unsigned                 longest;
+  int unsigned                 longest_service;
+  int unsigned                 longest_gap;
+  int unsigned                 most_other;
   int unsigned                 load_pct;
   int unsigned                 write_pct;
   int unsigned                 legal_pct;
@@ -104,6 +108,7 @@ module tb_pdc_sched_fv #(
       .FAIR_WINDOW      (FAIR_WINDOW),
       .WRITE_BURST_LIMIT(WRITE_BURST_LIMIT),
       .TURN_CLOCKS      (TURN_CLOCKS),
+      .RUN_CLOCKS       (RUN_CLOCKS),
       .AGE_BOUND        (AGE_BOUND)
   ) u_fv (
       .clk_i        (clk),
@@ -124,6 +129,11 @@ module tb_pdc_sched_fv #(
 
   always @(posedge clk) begin
     if (32'(u_fv.track_age_q) > longest) longest <= 32'(u_fv.track_age_q);
+    if (32'(u_fv.service_q) > longest_service) longest_service <= 32'(u_fv.service_q);
+    for (int q = 0; q < 2; q++) begin
+      if (32'(u_fv.gap_q[q]) > longest_gap) longest_gap <= 32'(u_fv.gap_q[q]);
+      if (32'(u_fv.other_q[q]) > most_other) most_other <= 32'(u_fv.other_q[q]);
+    end
     if (u_fv.qreq_valid) requests <= requests + 1;
   end
 
@@ -196,6 +206,9 @@ module tb_pdc_sched_fv #(
     $display(
         "sched_fv: entry %0d of the %0s queue, %0d clocks, %0d requests, longest wait %0d, bound %0d",
         track_index, track_write ? "write" : "read", clocks, requests, longest, AGE_BOUND);
+    $display("sched_fv: longest holder %0d of %0d, longest gap %0d of %0d, most other grants %0d of %0d",
+             longest_service, pdc_sched_fv_pkg::HolderService, longest_gap,
+             pdc_sched_fv_pkg::GrantGap, most_other, pdc_sched_fv_pkg::OtherGrants);
     $finish;
   end
 

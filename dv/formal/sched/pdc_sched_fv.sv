@@ -16,8 +16,12 @@ module pdc_sched_fv
     parameter  int unsigned GRANT_GAP         = pdc_sched_fv_pkg::GrantGap,
     parameter  int unsigned OTHER_GRANTS      = pdc_sched_fv_pkg::OtherGrants,
     parameter  int unsigned AGE_BOUND         = pdc_sched_fv_pkg::AgeBound,
-    // Property groups asserted: service, gap, turns, order
-    parameter  logic [3:0]  CHECKS            = 4'b1111,
+    // Property groups asserted: service, gap, turns, order, helpers
+    parameter  logic [4:0]  CHECKS            = 5'b11111,
+    // Requests to bank 0 of each bank group and columns 0 and 1 only
+    parameter  bit          NARROW            = 1'b0,
+    // Set where the proof script frees the registered command of stage 2
+    parameter  bit          FREE_ISSUE        = 1'b0,
     localparam int unsigned EntryBits         = $clog2(QUEUE_DEPTH)
 ) (
     input logic clk_i,
@@ -129,9 +133,9 @@ module pdc_sched_fv
     qreq           = '0;
     qreq.write     = qreq_write_i;
     qreq.addr.bg   = {1'b0, qreq_bg_i};
-    qreq.addr.bank = qreq_bank_i;
+    qreq.addr.bank = NARROW ? '0 : qreq_bank_i;
     qreq.addr.row  = RowWidth'(qreq_row_i);
-    qreq.addr.col  = BurstColWidth'(qreq_col_i);
+    qreq.addr.col  = BurstColWidth'(NARROW ? {1'b0, qreq_col_i[0]} : qreq_col_i);
   end
 
   assign room       = qreq_write_i ? (wq_count < QueueCountWidth'(QUEUE_DEPTH)) :
@@ -412,15 +416,81 @@ module pdc_sched_fv
 
   assign track_alloc = track_valid && (track_age_q == AgeWidth'(1));
 
+  // Each queue full, then not full after an entry left, then full again
+  logic [1:0] full_seen_q;
+  logic [1:0] emptied_q;
+  logic [1:0] refilled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_seen_q <= '0;
+      emptied_q   <= '0;
+      refilled_q  <= '0;
+    end else begin
+      for (int q = 0; q < 2; q++) begin
+        if (&valid[q]) full_seen_q[q] <= 1'b1;
+        if (full_seen_q[q] && |leaving[q]) emptied_q[q] <= 1'b1;
+        if (emptied_q[q] && !(&valid_q[q]) && (&valid[q])) refilled_q[q] <= 1'b1;
+      end
+    end
+  end
+
   // ===========================================================================
   // Properties
   // ===========================================================================
 
+  // Helper invariants of the service proof
+  logic [QueueCountWidth-1:0] rd_queued;
+  logic [QueueCountWidth-1:0] wr_queued;
+  logic                       holder_broken;
+  logic                       dep_broken;
+
+  always_comb begin
+    rd_queued = QueueCountWidth'(u_dut.new_q.valid && !u_dut.new_q.req.write);
+    wr_queued = QueueCountWidth'(u_dut.new_q.valid && u_dut.new_q.req.write);
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      rd_queued += QueueCountWidth'(valid[0][e]);
+      wr_queued += QueueCountWidth'(valid[1][e]);
+    end
+    holder_broken = 1'b0;
+    for (int b = 0; b < Banks; b++) begin
+      if (holder[b].rt) holder_broken = 1'b1;
+      if (holder[b].valid) begin
+        if (!valid[holder[b].write][EntryBits'(holder[b].index)]) holder_broken = 1'b1;
+        if ((holder[b].write ? u_dut.wr_bank[EntryBits'(holder[b].index)] :
+                               u_dut.rd_bank[EntryBits'(holder[b].index)]) != BankIdWidth'(b)) begin
+          holder_broken = 1'b1;
+        end
+        if (!holder[b].write && holder[b].dep_valid &&
+            !(valid[1][EntryBits'(holder[b].dep_index)] &&
+              u_dut.u_wrq.urgent_q[EntryBits'(holder[b].dep_index)])) begin
+          holder_broken = 1'b1;
+        end
+      end
+    end
+    dep_broken = 1'b0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (valid[0][e] && u_dut.u_rdq.dep_q[e] &&
+          !(valid[1][EntryBits'(u_dut.u_rdq.dep_index_q[e])] &&
+            u_dut.u_wrq.urgent_q[EntryBits'(u_dut.u_rdq.dep_index_q[e])])) begin
+        dep_broken = 1'b1;
+      end
+    end
+  end
+
   if (CHECKS[0]) begin : g_service
-    AgeHolderUnique :
-    assert property (@(posedge clk_i) !rst_ni || ((age_held & (age_held - 1'b1)) == '0));
     HolderServed :
     assert property (@(posedge clk_i) !rst_ni || (service_q <= ServiceWidth'(HOLDER_SERVICE)));
+  end
+
+  if (CHECKS[4]) begin : g_helpers
+    AgeHolderUnique :
+    assert property (@(posedge clk_i) !rst_ni || ((age_held & (age_held - 1'b1)) == '0));
+    HolderConsistent : assert property (@(posedge clk_i) !rst_ni || !holder_broken);
+    DependencyQueued : assert property (@(posedge clk_i) !rst_ni || !dep_broken);
+    CountsMatch :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     ((rq_count == rd_queued) && (wq_count == wr_queued)));
   end
 
   if (CHECKS[1]) begin : g_gap
@@ -447,6 +517,17 @@ module pdc_sched_fv
                        !expired[q_track][track_index_i]));
   end
 
+  // A read-queue candidate never carries a merge READ, so the freed command
+  // keeps that shape, and the full design proves it
+  logic issue_shape;
+
+  assign issue_shape = !(u_dut.issue.cas_valid && u_dut.issue.cas_merge_read &&
+                         !u_dut.issue.cas_write_queue);
+
+  if (!FREE_ISSUE) begin : g_shape
+    IssueShape : assert property (@(posedge clk_i) !rst_ni || issue_shape);
+  end
+
 `ifndef FORMAL
   // The bound composed from the properties above, checked in simulation only
   TrackedAgeBound :
@@ -455,6 +536,7 @@ module pdc_sched_fv
 
   TrackedAfterTurn :
   cover property (@(posedge clk_i) rst_ni && read_turn_q && track_alloc);
+  BothQueuesRefilled : cover property (@(posedge clk_i) rst_ni && (&refilled_q));
 
 `ifdef FORMAL
   // Reset in the first clock only, and one tracked entry for the whole run.
@@ -473,6 +555,7 @@ module pdc_sched_fv
     if (!started_q) assume (!rst_ni);
     if (started_q) assume (rst_ni);
     if (started_q) assume (track_write_i == track_write_q && track_index_i == track_index_q);
+    if (FREE_ISSUE) assume (issue_shape);
   end
 `endif
 

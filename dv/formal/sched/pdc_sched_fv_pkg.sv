@@ -55,15 +55,15 @@ package pdc_sched_fv_pkg;
   // Age bound
   // ===========================================================================
 
-  // An entry expires in its (AgeLimit + 1)-th clock. Its queue then has at
-  // most QueueDepth events before it leaves, one per entry ahead of it and
-  // its own, and the other queue at most OtherGrants grants before each.
-  // Every holder is served within HolderService, and every stretch without a
-  // holder ends within GrantGap clocks in a grant or a queue event.
-  localparam int unsigned ExpiryClocks = AgeLimit + 1;
-  localparam int unsigned Holders      = QueueDepth * (OtherGrants + 1);
-  localparam int unsigned Stretches    = Holders + QueueDepth + 1;
-  localparam int unsigned AgeBound     = ExpiryClocks + Holders * HolderService +
-      Stretches * GrantGap;
+  // An entry expires in its (AgeLimit + 1)-th clock. Each entry ahead of it
+  // in its queue, and the entry itself, then leaves once, by a grant and its
+  // service or as a row hit, and the other queue takes at most OtherGrants
+  // grants before each. Every holder is served within HolderService. Every
+  // stretch without a holder ends within GrantGap clocks in a grant or in the
+  // clock in which the oldest expired entry of the queue leaves.
+  localparam int unsigned Holders   = QueueDepth * (OtherGrants + 1);
+  localparam int unsigned Stretches = Holders + QueueDepth + 1;
+  localparam int unsigned AgeBound  = AgeLimit + Holders * HolderService +
+      Stretches * GrantGap + QueueDepth;
 
 endpackage

@@ -27,12 +27,15 @@ order: abc pdr
 
 [script]
 cover: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=0
-service: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=1
-gap: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=2
-turns: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=4
-order: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=8
+service: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=17
+gap: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=2 -G FREE_ISSUE=1
+turns: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=4 -G FREE_ISSUE=1
+order: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=8 -G FREE_ISSUE=1
 prep -top pdc_sched_fv
 flatten
+gap: cutpoint pdc_sched_fv/w:u_dut.issue
+turns: cutpoint pdc_sched_fv/w:u_dut.issue
+order: cutpoint pdc_sched_fv/w:u_dut.issue
 opt -full
 opt_dff -sat
 opt_clean

@@ -537,6 +537,9 @@ module pdc_sched_fv
   TrackedAfterTurn :
   cover property (@(posedge clk_i) rst_ni && read_turn_q && track_alloc);
   BothQueuesRefilled : cover property (@(posedge clk_i) rst_ni && (&refilled_q));
+  GapAtLimit : cover property (@(posedge clk_i) rst_ni && (gap_q[0] == GapWidth'(GRANT_GAP)));
+  OtherAtLimit :
+  cover property (@(posedge clk_i) rst_ni && (other_q[0] == OtherWidth'(OTHER_GRANTS)));
 
 `ifdef FORMAL
   // Reset in the first clock only, and one tracked entry for the whole run.

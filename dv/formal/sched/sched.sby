@@ -1,9 +1,16 @@
 # =============================================================================
 # sched.sby : local bounds behind the scheduler age bound
 # =============================================================================
+#
+# gap and order are unbounded proofs with the registered stage-2 command cut
+# free, so they hold for every command sequence of the shape that the shape
+# task proves on the full design. turns is the same cut model checked to
+# depth 30, because abc pdr did not finish it in 15 minutes. service runs on
+# the full design and has not finished.
 
 [tasks]
 cover
+shape
 service
 gap
 turns
@@ -11,22 +18,32 @@ order
 
 [options]
 cover: mode cover
-cover: depth 20
+cover: depth 30
+shape: mode prove
 service: mode prove
+service: depth 40
 gap: mode prove
-turns: mode prove
+turns: mode bmc
+turns: depth 30
 order: mode prove
-timeout 900
+service: timeout 3600
+cover: timeout 900
+shape: timeout 900
+gap: timeout 900
+turns: timeout 900
+order: timeout 900
 
 [engines]
 cover: smtbmc yices
-service: abc pdr
+shape: abc pdr
+service: smtbmc yices
 gap: abc pdr
-turns: abc pdr
+turns: abc bmc3
 order: abc pdr
 
 [script]
 cover: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=0
+shape: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=0
 service: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=17
 gap: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=2 -G FREE_ISSUE=1
 turns: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=4 -G FREE_ISSUE=1

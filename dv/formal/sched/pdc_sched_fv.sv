@@ -192,7 +192,6 @@ module pdc_sched_fv
       .status_o           (status)
   );
 
-
   // ===========================================================================
   // Queue views
   // ===========================================================================
@@ -368,7 +367,6 @@ module pdc_sched_fv
   // ===========================================================================
 
   // Clocks since the entry was written, restarting when it is written again
-
   logic                q_track;
   logic                track_valid;
   logic [AgeWidth-1:0] track_age_q;
@@ -454,13 +452,14 @@ module pdc_sched_fv
     end
     holder_broken = 1'b0;
     for (int b = 0; b < Banks; b++) begin
+      logic [EntryBits-1:0] index;
+      logic [BankIdWidth-1:0] bank;
+      index = EntryBits'(holder[b].index);
+      bank  = holder[b].write ? u_dut.wr_bank[index] : u_dut.rd_bank[index];
       if (holder[b].rt) holder_broken = 1'b1;
       if (holder[b].valid) begin
-        if (!valid[holder[b].write][EntryBits'(holder[b].index)]) holder_broken = 1'b1;
-        if ((holder[b].write ? u_dut.wr_bank[EntryBits'(holder[b].index)] :
-                               u_dut.rd_bank[EntryBits'(holder[b].index)]) != BankIdWidth'(b)) begin
-          holder_broken = 1'b1;
-        end
+        if (!valid[holder[b].write][index]) holder_broken = 1'b1;
+        if (bank != BankIdWidth'(b)) holder_broken = 1'b1;
         if (!holder[b].write && holder[b].dep_valid &&
             !(valid[1][EntryBits'(holder[b].dep_index)] &&
               u_dut.u_wrq.urgent_q[EntryBits'(holder[b].dep_index)])) begin

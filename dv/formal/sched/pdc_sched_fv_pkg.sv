@@ -8,12 +8,12 @@ package pdc_sched_fv_pkg;
   // Harness settings
   // ===========================================================================
 
-  localparam int unsigned QueueDepth      = 4;
-  localparam int unsigned AgeLimit        = 1;
-  localparam int unsigned FairWindow      = 1;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned AgeLimit = 1;
+  localparam int unsigned FairWindow = 1;
   localparam int unsigned WriteBurstLimit = 1;
-  localparam int unsigned TurnClocks      = 2;
-  localparam int unsigned RunClocks       = 2;
+  localparam int unsigned TurnClocks = 2;
+  localparam int unsigned RunClocks = 2;
 
   // ===========================================================================
   // Service of one age holder, first to last clock of its reservation
@@ -25,13 +25,13 @@ package pdc_sched_fv_pkg;
   // other direction and lose one of its own to WriteBurstLimit other WRITEs.
   // A read holder with a queued WRITE to its line waits for that WRITE and
   // one more turn.
-  localparam int unsigned CommandClocks  = FairWindow + 3;
-  localparam int unsigned GrantLag       = 3;
-  localparam int unsigned RowRun         = RunClocks + 3;
+  localparam int unsigned CommandClocks = FairWindow + 3;
+  localparam int unsigned GrantLag = 3;
+  localparam int unsigned RowRun = RunClocks + 3;
   localparam int unsigned HolderCommands = 3 * CommandClocks;
-  localparam int unsigned Turns          = 2 * (TurnClocks + 2);
-  localparam int unsigned Dependency     = CommandClocks + TurnClocks + 2;
-  localparam int unsigned HolderService  = GrantLag + RowRun + HolderCommands + Turns + Dependency;
+  localparam int unsigned Turns = 2 * (TurnClocks + 2);
+  localparam int unsigned Dependency = CommandClocks + TurnClocks + 2;
+  localparam int unsigned HolderService = GrantLag + RowRun + HolderCommands + Turns + Dependency;
 
   // ===========================================================================
   // Grants
@@ -61,7 +61,7 @@ package pdc_sched_fv_pkg;
   // grants before each. Every holder is served within HolderService. Every
   // stretch without a holder ends within GrantGap clocks in a grant or in the
   // clock in which the oldest expired entry of the queue leaves.
-  localparam int unsigned Holders   = QueueDepth * (OtherGrants + 1);
+  localparam int unsigned Holders = QueueDepth * (OtherGrants + 1);
   localparam int unsigned Stretches = Holders + QueueDepth + 1;
   localparam int unsigned AgeBound  = AgeLimit + Holders * HolderService +
       Stretches * GrantGap + QueueDepth;

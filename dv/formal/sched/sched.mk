@@ -33,7 +33,8 @@ FORMAL_TARGETS += formal-sched formal-sched-sim
 
 formal-sched:
 	@mkdir -p $(SCHED_FORMAL_DIR)
-	$(SBY) -f --prefix $(SCHED_FORMAL_DIR)/sched dv/formal/sched/sched.sby cover shape gap turns order
+	$(SBY) -f --sequential --prefix $(SCHED_FORMAL_DIR)/sched dv/formal/sched/sched.sby \
+	  cover shape gap turns order
 
 # The holder service by k-induction, which has not finished within its hour
 # and is therefore outside the formal target

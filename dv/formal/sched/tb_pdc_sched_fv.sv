@@ -206,9 +206,10 @@ module tb_pdc_sched_fv #(
     $display(
         "sched_fv: entry %0d of the %0s queue, %0d clocks, %0d requests, longest wait %0d, bound %0d",
         track_index, track_write ? "write" : "read", clocks, requests, longest, AGE_BOUND);
-    $display("sched_fv: longest holder %0d of %0d, longest gap %0d of %0d, most other grants %0d of %0d",
-             longest_service, pdc_sched_fv_pkg::HolderService, longest_gap,
-             pdc_sched_fv_pkg::GrantGap, most_other, pdc_sched_fv_pkg::OtherGrants);
+    $display(
+        "sched_fv: longest holder %0d of %0d, longest gap %0d of %0d, most other grants %0d of %0d",
+        longest_service, pdc_sched_fv_pkg::HolderService, longest_gap, pdc_sched_fv_pkg::GrantGap,
+        most_other, pdc_sched_fv_pkg::OtherGrants);
     $finish;
   end
 

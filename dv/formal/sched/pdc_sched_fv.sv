@@ -18,8 +18,6 @@ module pdc_sched_fv
     parameter  int unsigned AGE_BOUND         = pdc_sched_fv_pkg::AgeBound,
     // Property groups asserted: service, gap, turns, order, helpers
     parameter  logic [4:0]  CHECKS            = 5'b11111,
-    // Requests to bank 0 of each bank group and columns 0 and 1 only
-    parameter  bit          NARROW            = 1'b0,
     // Set where the proof script frees the registered command of stage 2
     parameter  bit          FREE_ISSUE        = 1'b0,
     localparam int unsigned EntryBits         = $clog2(QUEUE_DEPTH)
@@ -133,9 +131,9 @@ module pdc_sched_fv
     qreq           = '0;
     qreq.write     = qreq_write_i;
     qreq.addr.bg   = {1'b0, qreq_bg_i};
-    qreq.addr.bank = NARROW ? '0 : qreq_bank_i;
+    qreq.addr.bank = qreq_bank_i;
     qreq.addr.row  = RowWidth'(qreq_row_i);
-    qreq.addr.col  = BurstColWidth'(NARROW ? {1'b0, qreq_col_i[0]} : qreq_col_i);
+    qreq.addr.col  = BurstColWidth'(qreq_col_i);
   end
 
   assign room       = qreq_write_i ? (wq_count < QueueCountWidth'(QUEUE_DEPTH)) :

@@ -36,14 +36,14 @@ formal-sched:
 	$(SBY) -f --sequential --prefix $(SCHED_FORMAL_DIR)/sched dv/formal/sched/sched.sby \
 	  cover shape gap turns order
 
-# The holder service by k-induction, which has not finished within its hour
-# and is therefore outside the formal target
+# The holder service by k-induction, which has not finished, so it stays
+# outside the formal target
 formal-sched-service:
 	@mkdir -p $(SCHED_FORMAL_DIR)
 	$(SBY) -f --prefix $(SCHED_FORMAL_DIR)/sched dv/formal/sched/sched.sby service
 
-# The same property as concurrent SVA in Verilator, once per queue entry, on
-# random traffic and on the two directed patterns that starved an entry
+# The same properties as concurrent SVA in Verilator, once per queue entry,
+# on random traffic and on the two directed patterns that starved an entry
 # under the earlier offer rule
 formal-sched-sim:
 	$(call sched_sim_build,$(SCHED_SIM_DIR),$(SCHED_SIM_PARAMS))

@@ -481,8 +481,6 @@ module pdc_sched_fv
   end
 
   if (CHECKS[4]) begin : g_helpers
-    AgeHolderUnique :
-    assert property (@(posedge clk_i) !rst_ni || ((age_held & (age_held - 1'b1)) == '0));
     HolderConsistent : assert property (@(posedge clk_i) !rst_ni || !holder_broken);
     DependencyQueued : assert property (@(posedge clk_i) !rst_ni || !dep_broken);
     CountsMatch :
@@ -505,6 +503,8 @@ module pdc_sched_fv
   end
 
   if (CHECKS[3]) begin : g_order
+    AgeHolderUnique :
+    assert property (@(posedge clk_i) !rst_ni || ((age_held & (age_held - 1'b1)) == '0));
     AheadNeverJoined : assert property (@(posedge clk_i) !rst_ni || (ahead_joined == '0));
     ExpiryInOrder : assert property (@(posedge clk_i) !rst_ni || (order_broken == '0));
     GrantToOldest : assert property (@(posedge clk_i) !rst_ni || (grant_behind == '0));

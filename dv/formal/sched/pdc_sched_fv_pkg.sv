@@ -63,7 +63,7 @@ package pdc_sched_fv_pkg;
   // clock in which the oldest expired entry of the queue leaves.
   localparam int unsigned Holders = QueueDepth * (OtherGrants + 1);
   localparam int unsigned Stretches = Holders + QueueDepth + 1;
-  localparam int unsigned AgeBound  = AgeLimit + Holders * HolderService +
+  localparam int unsigned AgeBound = AgeLimit + Holders * HolderService +
       Stretches * GrantGap + QueueDepth;
 
 endpackage

@@ -1,35 +1,58 @@
 # =============================================================================
-# sched.sby : age bound of the scheduler at queue depth 4
+# sched.sby : local bounds behind the scheduler age bound
 # =============================================================================
 #
-# cover: the write queue fills, a write drain ends and a read turn issues a
-# READ before the tracked entry is written (step 13).
-# bmc: no tracked entry waits more than AgeBound of pdc_sched_fv_pkg (1587
-# clocks, derived there from the offer rules and the harness settings). An
-# age passes it first at step 1591, so depth 124 cannot reach a violation and
-# checks only that the harness elaborates and runs. Deeper runs do not
-# finish. Both tasks stop after 10 minutes, and a time-out fails the target.
+# gap and order are unbounded proofs with the registered stage-2 command cut
+# free, so they hold for every command sequence of the shape that the shape
+# task proves on the full design. turns is the same cut model checked to
+# depth 30, because abc pdr did not finish it in 15 minutes. service runs on
+# the full design and has not finished.
 
 [tasks]
 cover
-bmc
+shape
+service
+gap
+turns
+order
 
 [options]
 cover: mode cover
-cover: depth 16
-bmc: mode bmc
-bmc: depth 124
-timeout 600
+cover: depth 30
+shape: mode prove
+service: mode prove
+service: depth 40
+gap: mode prove
+turns: mode bmc
+turns: depth 30
+order: mode prove
+service: timeout 3600
+cover: timeout 900
+shape: timeout 900
+gap: timeout 900
+turns: timeout 900
+order: timeout 900
 
 [engines]
 cover: smtbmc yices
-bmc: abc bmc3
-bmc: smtbmc bitwuzla
+shape: abc pdr
+service: smtbmc yices
+gap: abc pdr
+turns: abc bmc3
+order: abc pdr
 
 [script]
-read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv
+cover: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=0
+shape: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=0
+service: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=25
+gap: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=2 -G FREE_ISSUE=1
+turns: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=4 -G FREE_ISSUE=1
+order: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=8 -G FREE_ISSUE=1
 prep -top pdc_sched_fv
 flatten
+gap: cutpoint pdc_sched_fv/w:u_dut.issue
+turns: cutpoint pdc_sched_fv/w:u_dut.issue
+order: cutpoint pdc_sched_fv/w:u_dut.issue
 opt -full
 opt_dff -sat
 opt_clean

@@ -992,6 +992,157 @@ package pdc_tb_sys_tests_pkg;
     endtask
   endclass
 
+  // Rank 1 idle and pulling in refreshes while rank 0 carries traffic
+  class test_ref_idle_rank extends pdc_tb_sys_test;
+    localparam int unsigned Rounds = 3;
+    localparam int unsigned Periods = 12;
+    localparam int unsigned HitMargin = 32;
+
+    bit              watching;
+    longint unsigned worst_gap;
+    longint unsigned worst_from;
+    longint unsigned worst_to;
+    int unsigned     activates;
+
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    function int unsigned setting(string name);
+      return env.programmed.exists(name) ? env.programmed[name] : reset_value(name);
+    endfunction
+
+    // Longest wait of rank 0 for a row command, in controller clocks. Rank 0
+    // may meet its own refresh, which closes the bank after tRAS from its last
+    // ACT or write recovery from its last WRITE, then takes tRP and tRFC, with
+    // one handshake each for PREA and REF. ZQCS is off, so none follows. An
+    // early refresh of rank 1 may sit just ahead of it, holding row commands
+    // from its PREA to its REF. HitMargin covers the row hits that may still
+    // issue before the refresh starts. The reset timings give
+    // ceil((36 + 15 + 374) / 2) + 2 + ceil(15 / 2) + 2 + 32 = 257 clocks.
+    function longint unsigned row_gap_limit();
+      int unsigned close = setting("T_RAS");
+      int unsigned window;
+
+      if (setting("T_CWL") + 4 + setting("T_WR") > close)
+        close = setting("T_CWL") + 4 + setting("T_WR");
+      window = close + setting("T_RP") + setting("T_RFC");
+      return (window + 1) / 2 + 2 + (setting("T_RP") + 1) / 2 + 2 + HitMargin;
+    endfunction
+
+    // Rank 0 only, four lines in each of eight rows of every bank, so most
+    // lines need a row change and most reads find written data
+    virtual function pdc_tb_txn next_txn(int unsigned port);
+      int unsigned     bank_group = $urandom_range(0, bank_groups() - 1);
+      int unsigned     bank = $urandom_range(0, 3);
+      int unsigned     row = $urandom_range(0, 7);
+      int unsigned     column = $urandom_range(0, 3);
+      longint unsigned addr = compose(0, bank_group, bank, row, column);
+      dram_location_t  location = map_address(addr);
+
+      if (location.rank != 0)
+        tb_error($sformatf("address 0x%09h maps to rank %0d", addr, location.rank));
+      return line_txn($urandom_range(99) < write_pct, port, addr, $urandom_range(0, 3));
+    endfunction
+
+    // A wait runs from the last ACT or PRE of rank 0, or from the last clock
+    // with nothing outstanding, to the next ACT or PRE of rank 0
+    task watch_rows();
+      int unsigned     seen = 0;
+      longint unsigned since = cycle;
+
+      while (watching) begin
+        @(negedge env.sys.clk);
+        for (; seen < dfi_log.size(); seen++) begin
+          dfi_record_t record = dfi_log[seen];
+          if (record.rank == 0 && record.cmd inside {DfiAct, DfiPre}) begin
+            if (record.cycle > since && record.cycle - since > worst_gap) begin
+              worst_gap  = record.cycle - since;
+              worst_from = since;
+              worst_to   = record.cycle;
+            end
+            since = record.cycle;
+            if (record.cmd == DfiAct) activates++;
+          end
+        end
+        if (env.pending() == 0) since = cycle;
+      end
+    endtask
+
+    virtual task run();
+      longint unsigned limit;
+      longint          debt;
+      longint          ahead;
+      int unsigned     refreshes;
+      int unsigned     issued;
+      int unsigned     early;
+      int unsigned     pullin;
+      int unsigned     postpone;
+      int unsigned     stray;
+
+      env.overrides["T_REFI"] = 1000;
+      for (int round = 0; round < Rounds; round++) begin
+        start_up(1, 0);
+        limit    = row_gap_limit();
+        pullin   = setting("REF_PULLIN");
+        postpone = setting("REF_POSTPONE");
+
+        // Steady rank 0 traffic
+        set_backpressure(0, 0);
+        write_pct = 50;
+        worst_gap = 0;
+        activates = 0;
+        watching  = 1;
+        fork
+          watch_rows();
+        join_none
+        start_traffic((1 << build.ports) - 1, 12);
+        wait_clocks(Periods * refresh_period / 2);
+        watching = 0;
+        stop_traffic();
+
+        // Rank 1 pull-in
+        refresh_extremes(1, cycle, debt, ahead, refreshes);
+        issued = 0;
+        early  = 0;
+        stray  = 0;
+        foreach (dfi_log[i]) begin
+          dfi_record_t record = dfi_log[i];
+          if (record.rank != 1) continue;
+          if (record.cmd == DfiRef) begin
+            issued++;
+            if (longint'(issued) > refreshes_owed(record.cycle, init_early)) early++;
+          end else if (record.cmd inside {DfiAct, DfiPre, DfiRd, DfiWr}) begin
+            stray++;
+          end
+        end
+        $display("ref_idle_rank: round %0d rank 1 %0d REF, %0d early, most ahead %0d (limit %0d)",
+                 round, refreshes, early, ahead, pullin);
+        if (stray != 0) tb_error($sformatf("%0d row or column commands to the idle rank 1", stray));
+        if (ahead < longint'(pullin) - 1 || early < pullin)
+          tb_error($sformatf(
+                   "rank 1 idle but pulled in only %0d ahead with %0d early REF", ahead, early));
+        if (ahead > longint'(pullin)) tb_error($sformatf("rank 1 ran %0d refreshes ahead", ahead));
+
+        // Rank 0 row service
+        refresh_extremes(0, cycle, debt, ahead, refreshes);
+        $display(
+            "ref_idle_rank: round %0d rank 0 %0d ACT, %0d REF, most owed %0d, longest wait for a row command %0d clocks (%0d to %0d, limit %0d)",
+            round, activates, refreshes, debt, worst_gap, worst_from, worst_to, limit);
+        if (activates < Periods * 4) tb_error($sformatf("only %0d ACT to rank 0", activates));
+        if (debt > longint'(postpone)) tb_error($sformatf("rank 0 owed %0d refreshes", debt));
+        if (worst_gap > limit)
+          tb_error($sformatf(
+                   "rank 0 waited %0d clocks for a row command, from %0d to %0d (limit %0d)",
+                   worst_gap,
+                   worst_from,
+                   worst_to,
+                   limit
+                   ));
+      end
+    endtask
+  endclass
+
   // ZQCS after every ZQCS_INTERVAL refreshes of a rank
   class test_zqcs extends pdc_tb_sys_test;
     function new(pdc_tb_env env);
@@ -1521,6 +1672,10 @@ package pdc_tb_sys_tests_pkg;
       end
       "ref_postpone": begin
         test_refresh_cadence t = new(env, "postpone");
+        return t;
+      end
+      "ref_idle_rank": begin
+        test_ref_idle_rank t = new(env);
         return t;
       end
       "zqcs": begin

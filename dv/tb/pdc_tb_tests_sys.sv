@@ -998,10 +998,11 @@ package pdc_tb_sys_tests_pkg;
     localparam int unsigned Periods = 12;
     localparam int unsigned HitMargin = 32;
 
+    // Waits of rank 0 for a row command, index 1 for those holding its own
+    // PREA or REF
     bit              watching;
-    longint unsigned worst_gap;
-    longint unsigned worst_from;
-    longint unsigned worst_to;
+    longint unsigned worst_wait[2];
+    longint unsigned worst_from[2];
     int unsigned     activates;
 
     function new(pdc_tb_env env);
@@ -1017,10 +1018,11 @@ package pdc_tb_sys_tests_pkg;
     // ACT or write recovery from its last WRITE, then takes tRP and tRFC, with
     // one handshake each for PREA and REF. ZQCS is off, so none follows. An
     // early refresh of rank 1 may sit just ahead of it, holding row commands
-    // from its PREA to its REF. HitMargin covers the row hits that may still
-    // issue before the refresh starts. The reset timings give
+    // from its PREA to its REF. HitMargin covers the CAS commands that may
+    // still issue after the last row command, before the refresh starts, such
+    // as a WRITE tRCD after the last ACT. The reset timings give
     // ceil((36 + 15 + 374) / 2) + 2 + ceil(15 / 2) + 2 + 32 = 257 clocks.
-    function longint unsigned row_gap_limit();
+    function longint unsigned own_limit();
       int unsigned close = setting("T_RAS");
       int unsigned window;
 
@@ -1028,6 +1030,15 @@ package pdc_tb_sys_tests_pkg;
         close = setting("T_CWL") + 4 + setting("T_WR");
       window = close + setting("T_RP") + setting("T_RFC");
       return (window + 1) / 2 + 2 + (setting("T_RP") + 1) / 2 + 2 + HitMargin;
+    endfunction
+
+    // A refresh stops only the activates and column commands of its own rank,
+    // so a wait with no PREA or REF of rank 0 in it must end within tRFC,
+    // which is 187 clocks at reset. A refresh of rank 1 that held every row
+    // command for its tRFC would break this even if a row command or two of
+    // rank 0 slipped in between such holds.
+    function longint unsigned other_limit();
+      return setting("T_RFC") / 2;
     endfunction
 
     // Rank 0 only, four lines in each of eight rows of every bank, so most
@@ -1045,23 +1056,26 @@ package pdc_tb_sys_tests_pkg;
       return line_txn($urandom_range(99) < write_pct, port, addr, $urandom_range(0, 3));
     endfunction
 
-    // A wait runs from the last ACT or PRE of rank 0, or from the last clock
-    // with nothing outstanding, to the next ACT or PRE of rank 0
+    // A wait runs from an ACT or PRE of rank 0, or from the last clock with
+    // nothing outstanding, to the next ACT or PRE of rank 0
     task watch_rows();
       int unsigned     seen = 0;
       longint unsigned since = cycle;
+      bit              own = 0;
 
       while (watching) begin
         @(negedge env.sys.clk);
         for (; seen < dfi_log.size(); seen++) begin
           dfi_record_t record = dfi_log[seen];
-          if (record.rank == 0 && record.cmd inside {DfiAct, DfiPre}) begin
-            if (record.cycle > since && record.cycle - since > worst_gap) begin
-              worst_gap  = record.cycle - since;
-              worst_from = since;
-              worst_to   = record.cycle;
+          if (record.rank != 0) continue;
+          if (record.cmd inside {DfiPrea, DfiRef}) own = 1;
+          if (record.cmd inside {DfiAct, DfiPre}) begin
+            if (record.cycle > since && record.cycle - since > worst_wait[own]) begin
+              worst_wait[own] = record.cycle - since;
+              worst_from[own] = since;
             end
             since = record.cycle;
+            own   = 0;
             if (record.cmd == DfiAct) activates++;
           end
         end
@@ -1070,7 +1084,8 @@ package pdc_tb_sys_tests_pkg;
     endtask
 
     virtual task run();
-      longint unsigned limit;
+      longint unsigned limit     [2];
+      string           kind      [2] = '{"with no refresh of rank 0", "with a refresh of rank 0"};
       longint          debt;
       longint          ahead;
       int unsigned     refreshes;
@@ -1083,16 +1098,18 @@ package pdc_tb_sys_tests_pkg;
       env.overrides["T_REFI"] = 1000;
       for (int round = 0; round < Rounds; round++) begin
         start_up(1, 0);
-        limit    = row_gap_limit();
+        limit[0] = other_limit();
+        limit[1] = own_limit();
         pullin   = setting("REF_PULLIN");
         postpone = setting("REF_POSTPONE");
 
         // Steady rank 0 traffic
         set_backpressure(0, 0);
-        write_pct = 50;
-        worst_gap = 0;
-        activates = 0;
-        watching  = 1;
+        write_pct  = 50;
+        worst_wait = '{default: 0};
+        worst_from = '{default: 0};
+        activates  = 0;
+        watching   = 1;
         fork
           watch_rows();
         join_none
@@ -1126,19 +1143,23 @@ package pdc_tb_sys_tests_pkg;
 
         // Rank 0 row service
         refresh_extremes(0, cycle, debt, ahead, refreshes);
-        $display(
-            "ref_idle_rank: round %0d rank 0 %0d ACT, %0d REF, most owed %0d, longest wait for a row command %0d clocks (%0d to %0d, limit %0d)",
-            round, activates, refreshes, debt, worst_gap, worst_from, worst_to, limit);
+        $display("ref_idle_rank: round %0d rank 0 %0d ACT, %0d REF, most owed %0d", round,
+                 activates, refreshes, debt);
         if (activates < Periods * 4) tb_error($sformatf("only %0d ACT to rank 0", activates));
         if (debt > longint'(postpone)) tb_error($sformatf("rank 0 owed %0d refreshes", debt));
-        if (worst_gap > limit)
-          tb_error($sformatf(
-                   "rank 0 waited %0d clocks for a row command, from %0d to %0d (limit %0d)",
-                   worst_gap,
-                   worst_from,
-                   worst_to,
-                   limit
-                   ));
+        for (int own = 0; own < 2; own++) begin
+          $display(
+              "ref_idle_rank: round %0d longest wait of rank 0 for a row command %s %0d clocks from %0d (limit %0d)",
+              round, kind[own], worst_wait[own], worst_from[own], limit[own]);
+          if (worst_wait[own] > limit[own])
+            tb_error($sformatf(
+                     "rank 0 waited %0d clocks from %0d for a row command %s (limit %0d)",
+                     worst_wait[own],
+                     worst_from[own],
+                     kind[own],
+                     limit[own]
+                     ));
+        end
       end
     endtask
   endclass

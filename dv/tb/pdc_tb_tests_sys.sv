@@ -1013,8 +1013,8 @@ package pdc_tb_sys_tests_pkg;
       return env.programmed.exists(name) ? env.programmed[name] : reset_value(name);
     endfunction
 
-    // Longest wait of rank 0 for a row command, in controller clocks. Rank 0
-    // may meet its own refresh, which closes the bank after tRAS from its last
+    // Longest wait of rank 0 for a row command with its own refresh in it, in
+    // controller clocks. The refresh closes the bank after tRAS from its last
     // ACT or write recovery from its last WRITE, then takes tRP and tRFC, with
     // one handshake each for PREA and REF. ZQCS is off, so none follows. An
     // early refresh of rank 1 may sit just ahead of it, holding row commands
@@ -1033,12 +1033,13 @@ package pdc_tb_sys_tests_pkg;
     endfunction
 
     // A refresh stops only the activates and column commands of its own rank,
-    // so a wait with no PREA or REF of rank 0 in it must end within tRFC,
-    // which is 187 clocks at reset. A refresh of rank 1 that held every row
-    // command for its tRFC would break this even if a row command or two of
-    // rank 0 slipped in between such holds.
+    // so a wait with no PREA or REF of rank 0 in it must be shorter than
+    // tRFC, at most 186 clocks at reset. A refresh of rank 1 that holds every
+    // row command until its PREA is legal holds them for tRFC after its last
+    // REF, which fails here even where rank 0 slips a row command in between
+    // two such holds.
     function longint unsigned other_limit();
-      return setting("T_RFC") / 2;
+      return (setting("T_RFC") + 1) / 2 - 1;
     endfunction
 
     // Rank 0 only, four lines in each of eight rows of every bank, so most

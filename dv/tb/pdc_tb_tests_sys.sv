@@ -1096,6 +1096,7 @@ package pdc_tb_sys_tests_pkg;
       int unsigned     postpone;
       int unsigned     stray;
 
+      // Every round starts from init, so rank 1 pulls in up to its limit again
       env.overrides["T_REFI"] = 1000;
       for (int round = 0; round < Rounds; round++) begin
         start_up(1, 0);

@@ -514,8 +514,9 @@ it, and issued an early refresh whenever a rank was idle.
      - An early refresh starts only in a clock in which its PREA is legal
        (architecture section 7). A forced refresh still waits, and holds
        row commands for tRFC when it follows another REF of its rank.
-     - none. ``ref_idle`` and the refresh case of ``unit-dfi`` check the
-       pull-in of an idle rank but not the traffic of the other rank
+     - ``ref_idle_rank`` on both two-rank builds. With the fix undone on a
+       copy of the RTL, each early refresh of rank 1 holds rank 0 for tRFC,
+       and the test fails on a 187-clock wait against its limit of 186
 
 1.8 Real-time bound
 -------------------

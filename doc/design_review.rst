@@ -507,9 +507,10 @@ it, and issued an early refresh whenever a rank was idle.
      - Two ranks. Rank 1 is idle and pulls in refreshes while rank 0
        carries traffic. The PREA of rank 1's next early refresh is held for
        tRFC after its last REF, and a pending maintenance command stops every
-       row command of the scheduler, so rank 0 gets no ACT or PRE for up to
-       eight times tRFC, well past the single maintenance window of the
-       real-time bound.
+       row command of the scheduler, so each of up to eight early refreshes
+       of rank 1 holds the ACT and PRE of rank 0 for tRFC, with only one or
+       two of them between holds, well past the single maintenance window of
+       the real-time bound.
      - high
      - An early refresh starts only in a clock in which its PREA is legal
        (architecture section 7). A forced refresh still waits, and holds

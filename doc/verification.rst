@@ -374,7 +374,8 @@ the service of the oldest expired request of a bank.
 Each unit testbench is a self-checking SystemVerilog module with its own
 reference functions. ``make test`` and ``make coverage`` run it on fixed
 seeds in the builds below, and its target fails unless its closing line
-reports no failure.
+reports no failure. Benches whose runs take seconds compile their C++
+unoptimized, and the scheduler bench at ``-O1``, to shorten the builds.
 
 =================  ============================================================
 Target             Builds
@@ -457,7 +458,7 @@ Target                   Property
                          model, and every command it calls legal meets every
                          constraint (``dv/formal/timing``, section 4.2)
 ``make formal-sched``    the age bound of every queue entry of ``pdc_sched``
-                         (``dv/formal/sched``, section 4.3)
+                         (``dv/formal/sched``, sections 4.3 to 4.6)
 =======================  ======================================================
 
 4.2 Timing tracker
@@ -518,10 +519,372 @@ Data bus             WRITE after READ (RL + 6 - CWL), data windows of
 4.3 Scheduler age bound
 -----------------------
 
-@@PENDING: age-bound proof section@@ This section gives the harness of the
-age-bound proof of ``pdc_sched`` at queue depth 4, its environment and what
-it leaves out, the derived bound and its terms, the depth or method of the
-proof, and the Verilator runs of the same property.
+The harness ``pdc_sched_fv`` wraps ``pdc_sched`` at queue depth 4 and drives
+it from free request and legality inputs. The age bound is not checked as one
+property. It is split into the local properties of section 4.4, each with a
+bound derived from the offer, reservation, turn and run rules and the
+settings below, and the bound of a tracked entry is composed from them in
+section 4.5. Every property is a clocked assertion of one expression over the
+counters of the harness, and the same assertions run as concurrent SVA in
+``make formal-sched-sim``.
+
+The harness runs at the smallest settings at which every rule still acts.
+They are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Setting
+   * - Scheduler
+     - ``QUEUE_DEPTH`` 4, one rank of x16 devices (two bank groups of four
+       banks), one merge slot, ``WRITE_BURST_LIMIT`` 1, ``TURN_CLOCKS`` 2,
+       ``RUN_CLOCKS`` 2
+   * - Configuration
+     - DM on, read and write age limits 1, ``WQ_HIGH`` 3, ``WQ_LOW`` 1,
+       real-time class off
+   * - Requests
+     - free in every clock, to both bank groups and all four banks, rows 0
+       and 1, columns 0 to 3
+   * - Legality
+     - every ACT, PRE, READ and WRITE bit of a bank is free, with a fairness
+       window of 1 clock
+
+The environment assumptions are listed below with their reasons. No helper
+invariant is assumed. Helpers are assertions of the same run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - Reset is asserted in the first clock and released after it
+     - The proof starts from the reset state
+   * - A request is dropped when its queue is full or when it writes a line
+       that has a queued write
+     - ``pdc_map_arb`` admits no other request ("Plasencia-DDRC
+       Microarchitecture", section 4.3)
+   * - A legality bit that has been low for ``FAIR_WINDOW`` clocks is forced
+       high, and ``legal_now`` is ``legal_next`` of the previous clock
+     - The timing tracker releases every constraint after its programmed
+       distance. Without a window a bank could be held illegal forever and no
+       wait would be bounded
+   * - The tracked queue and index are held constant after reset
+     - One tracked entry per run. The solver chooses it, so every entry is
+       covered
+   * - In the ``gap``, ``turns`` and ``order`` tasks, the registered command of
+       stage 2 (``issue``) is cut free by ``cutpoint``, and a merge READ is
+       marked as a write-queue command
+     - The cut model holds every command sequence of the design and more, so
+       a proof on it holds for the design. A read-queue candidate never
+       carries a merge READ, and ``IssueShape`` asserts this on the full
+       design
+
+The items below are left out of the harness. Each is covered by the test
+named instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Left out
+     - Covered by
+   * - Real-time reads, their reservations and the handover
+     - ``make unit-sched``, cases "C4 real-time reads before a free take", "C7
+       handover count per bank", "Writes behind a real-time stream" and "R4
+       real-time read waits on a write". Top-level test ``target2``
+   * - Maintenance commands and rank blocks
+     - ``make unit-sched``, cases "Random traffic, DM on" and "Random traffic,
+       DM off" (refresh every 400 to 800 clocks). Top-level tests
+       ``refresh_drain``, ``ref_traffic`` and ``target2``
+   * - Merges (DM off)
+     - ``make unit-sched``, cases "Random traffic, DM off", "R5 merge READs in
+       both modes", "Rule 2 merge slot displacement" and "Expired holder takes
+       a slot from an expired write". Top-level test ``target2_rmw``
+   * - A second rank
+     - ``make unit-sched`` on the build ``dq16_x8_r2_d8``, which runs every
+       case above with two ranks
+   * - Read FIFO back-pressure
+     - ``make unit-sched``, cases "Random traffic, DM on" and "Random traffic,
+       DM off" (FIFO busy in 10 percent of clocks)
+
+Every random case of ``make unit-sched`` fails when an entry waits longer
+than 2,000 clocks.
+
+4.4 Local bounds of the age bound
+---------------------------------
+
+The counters of the harness and the bounds they are held to are given below.
+Each bound is derived from the rules before any run. The age holder is the
+valid reservation of a rank that is not real-time. One rank holds at most one
+(``AgeHolderUnique``), so holders are served one after another. A queue event
+of a queue is a grant to that queue or the clock in which its oldest expired
+entry leaves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+     - Bound
+   * - ``HolderServed``
+     - an age holder is released within ``HolderService`` clocks of its first
+       clock
+     - 36
+   * - ``ReadGrantFollows``, ``WriteGrantFollows``
+     - while the queue has an expired entry and its oldest expired entry does
+       not leave, a clock without an age holder comes at most ``GrantGap``
+       times in a row
+     - 3
+   * - ``ReadTurnKept``, ``WriteTurnKept``
+     - while the queue has an expired entry, the other queue takes at most
+       ``OtherGrants`` grants between two events of the queue
+     - 4
+   * - ``AgeHolderUnique``
+     - a rank holds at most one age holder
+     - none
+   * - ``GrantToOldest``
+     - a grant goes to a valid expired entry, and no valid expired entry of
+       its queue is older
+     - none
+   * - ``AheadNeverJoined``
+     - an entry that stays valid never gains an older entry
+     - none
+   * - ``ExpiryInOrder``
+     - every valid entry older than an expired entry is expired
+     - none
+   * - ``ExpiryOnTime``
+     - the tracked entry is expired from its (``AGE_LIMIT`` + 1)-th clock
+     - none
+
+The terms of ``HolderService`` are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of a holder's service
+     - Expression
+     - Clocks
+   * - Grant to the holder register and the gates of stage 1
+     - 3
+     - 3
+   * - Run of another open row of the bank, and the three clocks in which hits
+       can still be chosen after it ends
+     - ``RUN_CLOCKS`` + 3
+     - 5
+   * - PRE, ACT and CAS of the holder, each waiting for legality and for
+       stage 1 to see the last command of the bank
+     - 3 x (``FAIR_WINDOW`` + 3)
+     - 12
+   * - One turn of the other direction, and one of its own direction lost
+       to ``WRITE_BURST_LIMIT`` other WRITEs
+     - 2 x (``TURN_CLOCKS`` + 2)
+     - 8
+   * - The queued WRITE of a read holder's line, and one more turn
+     - (``FAIR_WINDOW`` + 3) + (``TURN_CLOCKS`` + 2)
+     - 8
+   * - Total, ``HolderService``
+     -
+     - 36
+
+``GrantGap`` is 3. A release reaches the bank flags of the entries two
+clocks after the holder's last clock, and the offer is registered, so the
+head of a queue in the released bank is granted in the third clock without a
+holder. An entry that has just expired is offered in the clock after its
+expiry and granted in the same clock.
+
+``OtherGrants`` is 4. Between two events of a queue, the other queue can take
+the rank in the clock in which the new head is not yet offered, and once more
+in the two clocks after that holder's release when it held the head's bank,
+because the stale bank flag hides the head. It can win one contest on the
+turn, which can again be followed by a grant in the hidden clocks. The turn
+then gives the next contest to the queue. A grant in the hidden clocks goes to
+another bank, because the other queue's entries of the head's bank are hidden
+by the same flag, so no third hidden window follows. The count of 4 is
+reached on the full design (``OtherAtLimit``).
+
+4.5 Composed age bound
+----------------------
+
+The bound of a tracked entry is composed from the properties of section 4.4.
+The entry is expired from its (``AGE_LIMIT`` + 1)-th clock
+(``ExpiryOnTime``). The entries older than it are then expired
+(``ExpiryInOrder``) and none joins them (``AheadNeverJoined``), so at most
+``QUEUE_DEPTH`` - 1 are ahead of it. Every grant to its queue goes to the
+oldest expired entry (``GrantToOldest``), which is the entry or one ahead of
+it, and that holder leaves within ``HolderService`` clocks. Each entry ahead
+and the entry itself therefore leave once, by a grant and its service or as a
+row hit, and each queue event removes one of them. Before each event the
+other queue takes at most ``OtherGrants`` grants (``ReadTurnKept``,
+``WriteTurnKept``). A holder in progress when the entry expires is among those
+grants or one of the entries ahead. Each clock after expiry either has an
+age holder, or belongs to a stretch without one that ends within
+``GrantGap`` clocks in a grant or in the clock in which the oldest expired
+entry leaves (``ReadGrantFollows``, ``WriteGrantFollows``). The terms are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Expression
+     - Clocks
+     - Property
+   * - Before expiry
+     - ``AGE_LIMIT``
+     - 1
+     - ``ExpiryOnTime``
+   * - Holders, ``Holders``
+     - ``QUEUE_DEPTH`` x (``OtherGrants`` + 1) x ``HolderService``
+     - 720
+     - ``HolderServed``, ``GrantToOldest``, ``AheadNeverJoined``,
+       ``ExpiryInOrder``, ``ReadTurnKept``, ``WriteTurnKept``
+   * - Stretches without a holder
+     - (``Holders`` + ``QUEUE_DEPTH`` + 1) x ``GrantGap``
+     - 75
+     - ``ReadGrantFollows``, ``WriteGrantFollows``
+   * - Clocks in which an entry ahead leaves with no holder
+     - ``QUEUE_DEPTH``
+     - 4
+     - ``AheadNeverJoined``
+   * - Total, ``AgeBound``
+     -
+     - 800
+     -
+
+The composition is an argument, not a solver run. ``TrackedAgeBound`` checks
+the composed bound in simulation only.
+
+4.6 Age bound runs
+------------------
+
+The sby file ``dv/formal/sched/sched.sby`` holds six tasks. ``make
+formal-sched`` runs ``cover``, ``shape``, ``gap``, ``turns`` and ``order``,
+each with a timeout of 15 minutes that fails the target. ``make formal-sched-service``
+runs ``service``, with a timeout of one hour, outside ``make formal``,
+because it has not finished. The tasks are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Model
+     - Properties
+     - Engine
+     - Result
+   * - ``cover``
+     - full design
+     - ``TrackedAfterTurn``, ``BothQueuesRefilled``, ``GapAtLimit``,
+       ``OtherAtLimit``
+     - smtbmc yices, depth 30
+     - passed in 125 s. ``GapAtLimit`` at step 11, ``TrackedAfterTurn`` at
+       step 13, ``BothQueuesRefilled`` at step 16, ``OtherAtLimit`` at step 21
+   * - ``shape``
+     - full design
+     - ``IssueShape``
+     - abc pdr
+     - proved in 18 s
+   * - ``gap``
+     - ``issue`` cut free
+     - ``ReadGrantFollows``, ``WriteGrantFollows``
+     - abc pdr
+     - proved in 290 s (287 s of CPU) on a machine with a load of about 10
+       to 13 on 8 cores. Earlier runs of the same model took 50 s, 70 s and
+       411 s
+   * - ``order``
+     - ``issue`` cut free
+     - ``AgeHolderUnique``, ``GrantToOldest``, ``AheadNeverJoined``,
+       ``ExpiryInOrder``, ``ExpiryOnTime``
+     - abc pdr
+     - proved in 24 s
+   * - ``turns``
+     - ``issue`` cut free
+     - ``ReadTurnKept``, ``WriteTurnKept``
+     - abc bmc3, depth 30
+     - passed in 379 s (374 s of CPU)
+   * - ``service``
+     - full design
+     - ``HolderServed``, ``IssueShape``, the properties of ``order``, and the
+       helpers ``HolderConsistent``, ``DependencyQueued`` and ``CountsMatch``
+     - smtbmc yices, k-induction of depth 40
+     - not finished. A run with ``HolderServed``, ``AgeHolderUnique``,
+       ``IssueShape`` and the helpers was stopped after 28 minutes, when the
+       induction had unrolled 31 of its 40 steps and the base case had
+       checked 18. abc pdr on ``HolderServed`` and ``AgeHolderUnique`` proved
+       the second and ran 8 minutes without a result on the first. abc bmc3 with ``HolderServed`` alone checked 43 steps in 45 s
+       and did not finish step 44, the first at which a holder granted after
+       reset can pass 36 clocks, in 11 minutes
+
+``make formal-sched`` took 14 minutes 0 seconds with the tasks run one at a
+time, 13 minutes 24 seconds of CPU, on that machine.
+
+The bounded ``turns`` check can fail only after the other queue has taken its
+fourth grant in one interval. On the cut model that count is first reached at
+step 16 (the run with ``OtherGrants`` lowered to 3 below fails there), and on
+the full design at step 21 (``OtherAtLimit``). Both queues have been filled,
+drained and refilled at step 16. Depth 30 therefore checks 14 clocks past the
+first state in which a fifth grant could come. It does not cover every
+reachable state.
+
+The runs below were made outside ``make formal`` to check that the proofs can
+fail. Each applies one change to a copy of the RTL (``sed`` on a copy of
+``rtl/`` in the build folder, with ``PDC_ROOT`` pointed at it), or runs the
+harness with one bound lowered below its derivation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Old text
+     - New text
+     - Task
+     - Result
+   * - Earlier offer rule, ``pdc_sched_queue.sv``
+     - ``assign exp_win = pick_first(valid_q & ~leaving & expired_q, older_q) & ~age_held_q;``
+     - ``assign exp_win = pick_first(valid_q & ~leaving & expired_q & ~age_held_q, older_q);``
+     - ``order``
+     - counterexample to ``GrantToOldest`` at step 14 in 25 s. The same change on the full design (``issue`` not cut, abc bmc3, depth 25) fails ``GrantToOldest`` at step 10 in 18 s
+   * - Age matrix update of the older entries dropped, ``pdc_sched_queue.sv``
+     - ``older_q[i] <= older_q[i] | alloc_onehot;``
+     - ``older_q[i] <= older_q[i];``
+     - ``gap``
+     - counterexample to ``WriteGrantFollows`` at step 12 in 20 s
+   * - Oldest expired entry left out of the offer in a clock whose registered
+       command holds a row command, ``pdc_sched_queue.sv``
+     - ``assign exp_win = pick_first(valid_q & ~leaving & expired_q, older_q) & ~age_held_q;``
+     - ``assign exp_win = pick_first(valid_q & ~leaving & expired_q, older_q) & ~age_held_q & ~{QUEUE_DEPTH{issue_i.row_valid}};``
+     - ``gap``
+     - counterexample to ``ReadGrantFollows`` at step 9 in 22 s
+   * - ``GrantGap`` lowered to 2 (``-G GRANT_GAP=2``)
+     - 3
+     - 2
+     - ``gap``
+     - counterexample to ``ReadGrantFollows`` at step 12 in 31 s
+   * - ``OtherGrants`` lowered to 3 (``-G OTHER_GRANTS=3``)
+     - 4
+     - 3
+     - ``turns``
+     - counterexample to ``WriteTurnKept`` at step 16 in 34 s
+
+``make formal-sched-sim`` runs the harness with every property above and
+``TrackedAgeBound`` as concurrent SVA. Its results are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - Random traffic, 200,000 clocks for each of the eight entries
+     - passed for all eight entries. Longest wait 95 clocks against the bound of 800. Longest holder 23 of 36 clocks, longest stretch without a holder 3 of 3, most grants of the other queue 4 of 4
+   * - ``DIRECTED`` at 1, 20,000 clocks for each entry
+     - passed. Longest wait 98 clocks (read entries 1 to 3). Write entries 2 and 3 are never written. Longest holder 14 clocks, stretch 3, grants of the other queue 3
+   * - ``DIRECTED`` at 2, 20,000 clocks for each entry
+     - passed for all eight entries. Longest wait 103 clocks (read entry 1). Longest holder 14 clocks, stretch 3, grants of the other queue 4
+   * - Stress runs outside ``make formal``, 300,000 clocks on seeds 1 to 3
+       with ``+legal_scale=0``, ``+legal_scale=50``, ``+bank_mask=4
+       +col_mask=1`` with either legality scale, and ``+bank_mask=5
+       +legal_scale=0``
+     - passed. Longest wait 136 clocks, longest holder 28 of 36 clocks,
+       stretch 3 of 3, grants of the other queue 4 of 4
 
 5. Protocol models
 ==================
@@ -548,9 +911,13 @@ not build or its line is gone.
 
 ``make mutants`` applies each mutant to a copy of the RTL and runs its test.
 When the line has moved, the runner finds it by its old text, and a row whose
-text is no longer in the file is reported as broken. A mutant is killed when
-its test fails. A build error, a missing verdict or a run past 1,200 s of
-wall-clock time is reported as such and is never a kill.
+text is no longer in the file is reported as broken. The tests run in
+parallel, and the mutants of one test run one after another in one copy of
+the tree, so that their Verilator C++ names the same source paths and ccache
+reuses every file that the fault leaves unchanged. A mutant is killed when
+its test fails, including by the testbench's cycle watchdog. A build error, a
+missing verdict or a run past 1,800 s of wall-clock time is reported as such
+and is never a kill.
 
 A mutant that no test can catch may instead be proved equivalent by eqy
 (``dv/mutants/equivalence``), with the ``abc pdr`` engine on every partition.
@@ -741,5 +1108,5 @@ results.
      - @@PENDING: lint and elaboration result, make lint and make elab@@
      - ``make lint``, ``make elab``
 
-The age-bound results are given in section 4.3. ``be_wait_order`` is the one
+The age-bound results are given in section 4.6. ``be_wait_order`` is the one
 known failure of ``dv/tests/known_failing.txt``.

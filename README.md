@@ -224,19 +224,22 @@ are listed below.
 ---------------
 
 This revision is not release 1.0, because the layouts of `pdc_axi_port_rd` and
-`pdc_axi_port_wr` from their shipped RTL, the layout of `pdc_sched`
-(@@PENDING: pdc_sched layout closure, by make pnr@@) and a gate-level run on a
-routed netlist are still open.
+`pdc_axi_port_wr` from their shipped RTL and a gate-level run on a routed
+netlist are still open, and the age bound is not fully proved (below). Every
+feature is built, and no data corruption or hang is known. Each open item is
+listed below with its reason.
 
-- `be_wait_order` fails and is listed in `dv/tests/known_failing.txt`, because
-  it lets no young row hit pass an expired write of its bank, while
+- `be_wait_order` fails (listed in `dv/tests/known_failing.txt`), because it
+  lets no young row hit pass an expired write of its bank, while
   "Plasencia-DDRC Interface Specification", section 7.1, lets five pass once
-  the write holds the bank. That limit of five is not visible at the pins and
-  is checked by `make unit-sched` only.
-- Under the traffic of `target2`, best-effort waits reach 1,416 to 2,437 clocks
-  for reads and 1,644 to 4,150 for writes (`be_wait`, seed 1, `make coverage`),
-  mostly in the port buffers, where no age counts. The check of `be_wait` that
-  the shortest age limits do no worse than the largest depends on the stimulus.
+  the write holds the bank.
+- The five-hit limit of that section is not visible at the pins, so only
+  `make unit-sched` checks it, and it assumes a tCCD_L of at least 5 tCK,
+  although `T_CCD_L` accepts smaller values.
+- Under the traffic of `target2`, best-effort waits reach 2,437 clocks for
+  reads and 4,150 for writes (`be_wait`), mostly in the port buffers, where no
+  age counts, and the check that the shortest age limits do no worse than the
+  largest depends on the stimulus.
 - Under the traffic of `target2`, many rows are opened and closed with no READ
   or WRITE, because an eligible real-time read ends a write turn at once and
   the other direction may close a row to prepare its bank. No make target
@@ -244,23 +247,33 @@ routed netlist are still open.
 - Stage 1 of the scheduler picks among a whole queue in one clock and is the
   deepest logic of the block. It is not split, because that would change the
   pipeline clocks of the microarchitecture.
-- The age bound at queue depth 4 (1,587 clocks) is not proved, because
-  `make formal-sched` stops at 124 clocks and an age can first pass the bound
-  at step 1,591. It is checked in Verilator only, without real-time reads,
-  maintenance or merges ("Plasencia-DDRC Verification Plan", section 4.2).
+- @@AGEPROOF@@
+- The age harness leaves out real-time reads, maintenance, merges, a second
+  rank and read FIFO back-pressure, which the scheduler bench and the
+  top-level tests cover instead ("Plasencia-DDRC Verification Plan",
+  section 4.3).
 - The proof of the timing tracker covers one small timing set. Other timing
   values are covered by the unit bench only.
+- No test forces a refresh in the clock of an ACT, the case that sets the
+  maintenance window of the real-time bound (design review F1).
+- `ref_idle_rank` fails the undone fix of design review E2 by one clock
+  (187 against 186), so a hold a little shorter than tRFC would pass it.
+- On `dq16_r2_p1`, rank 0 waits up to 119 clocks for a row command with no
+  refresh of its own, against 40 on `dq32_x8_r2`. The cause has not been
+  analysed, and the specification sets no bound on such waits.
 - The protocol models leave out an endless stream that starves a parked write,
   a handover past the rank limit and a count shared by two banks, and their
   row-hit runs are one CAS long ("Plasencia-DDRC Protocol Models", sections 2.4
   and 3.5).
 - The cut runs of the pick model do not check two rows of one bank meeting
   a request to the other bank. The full configuration passes but runs close
-  to five minutes, so it is run only by hand
-  ("Plasencia-DDRC Protocol Models", section 3.5).
+  to five minutes, so it is run only by hand (Protocol Models, section 3.5).
 - The replay of `KILL_STALE` covers only the stage-1 candidate path, because
   its drop of the ACT-only candidate cannot be reached while `SKIP_TOUCHED` is
-  set ("Plasencia-DDRC Protocol Models", section 4.2).
+  set (Protocol Models, section 4.2).
+- @@SCHEDCASES@@
+- The cover points `AllSlotsBusy` and `ReadTagsBackpressured` are also hit by
+  tests without AXI traffic, so their counts do not show the traffic cases.
 - A WRITE to the same column of another row releases a parked write for
   nothing, because the CAS carries no row. It costs one lookup.
 - A WRAP read that returns to its first line takes a second read-buffer slot
@@ -268,14 +281,23 @@ routed netlist are still open.
 - Setting `CTRL.REFRESH_EN` while a rank owes more than `REF_POSTPONE`
   refreshes forces refreshes back to back, and each pending PREA holds all row
   commands for tRFC. The real-time bound does not cover this.
+- The distance and flag registers of `pdc_timing` and the head tag of
+  `pdc_dfi_rd` have no reset. They are loaded from the configuration or with
+  the data before use, but the house rule asks for reset control state.
+- `pdc_timing.sv` and `pdc_timing_mask.sv` repeat one 39-line block that ties
+  absent banks and ranks to zero. It has not been shared, because both units
+  are laid out.
 - `pdc_maint.sv`, `pdc_dfi.sv`, `pdc_axi_port_wr.sv`, `pdc_sched.sv`,
   `pdc_map_arb.sv`, `pdc_csr.sv` and `pdc_sched_queue.sv` are 608 to 701 lines,
   at the split guideline of about 600 lines of logic.
-- `make ci` on two cores runs past the half-hour aim, because its steps need
-  more CPU time than two cores give in that time.
+- @@SYNTHGATE@@
+- @@CITIME@@
 - The shipped builds keep `ID_WIDTH`, `BUFFER_LINES` and `MERGE_SLOTS` at their
   defaults, so their other values are neither linted nor tested at the top
   level. Only the datapath bench runs one and two merge slots.
+- In `write_mode` one register poll checks its time-out before the value, and
+  `self_refresh` polls for 15,000 clocks where the other tests poll for
+  20,000, with no reason given.
 - Testbench binaries are rebuilt by timestamp, so an RTL edit made during a
   build can leave a stale binary in a working tree. A fresh clone is not
   affected.

@@ -1526,6 +1526,461 @@ task automatic test_holder_hit_limit();
 endtask
 
 // =============================================================================
+// Counterexamples of the pick model
+// =============================================================================
+
+// Write mode held in clocks [from, upto]: the first clock whose mode differs
+// from value, or -1
+function automatic longint mode_break(longint from, longint upto, bit value);
+  for (longint t = from; t <= upto; t++) begin
+    if (mode_hist.exists(t) && mode_hist[t] != value) return t;
+  end
+  return -1;
+endfunction
+
+// Row commands of one bank from clock from on must alternate ACT and PRE,
+// starting from the given state
+function automatic void check_bank_sequence(int bank, longint from, bit open_at_start,
+                                            string what);
+  bit open;
+  open = open_at_start;
+  foreach (row_log[i]) begin
+    if (row_log[i].bank != bank || row_log[i].t < from) continue;
+    if (row_log[i].op == CMD_ACT) begin
+      if (open) fail($sformatf("%s: ACT to open bank %0d in clock %0d", what, bank, row_log[i].t));
+      open = 1'b1;
+    end else if (row_log[i].op == CMD_PRE) begin
+      if (!open) begin
+        fail($sformatf("%s: PRE to closed bank %0d in clock %0d", what, bank, row_log[i].t));
+      end
+      open = 1'b0;
+    end
+  end
+endfunction
+
+// Clocks an expired or reserved entry may still need once its bank is free:
+// PRE, ACT, its CAS and the turnaround in front of it
+localparam longint PrepareBound = TRp + TRcd + TWtr + 8;
+
+// Longest hold of a blocking condition, past two direction turns
+localparam longint HoldClocks = 2 * (TurnClocks + 2) + 24;
+
+// -----------------------------------------------------------------------------
+// Cases 4 and 11: two reads of a closed bank and the ACT-only candidate
+// -----------------------------------------------------------------------------
+
+// E1 is written in clock c0 and E2 in clock c0 + gap. The ACT is refused in
+// clocks c0 + 1 to c0 + refused, so the ACT-only candidate of E1 (gap 1,
+// refused 1) or of E2 opens the bank while stage 1 still sees it closed.
+task automatic act_only_pair(int gap, int refused, bit same_row);
+  dram_addr_t first;
+  dram_addr_t second;
+  int         bank;
+  int         id_first;
+  int         id_second;
+  longint     c0;
+  int         acts;
+  string      what;
+  what = $sformatf("gap %0d, ACT refused %0d, %s row", gap, refused, same_row ? "same" : "other");
+  reset_all();
+  first  = make_addr(0, 1, 2, 3, 4 << BurstBits);
+  second = first;
+  second.col = BurstColWidth'(5 << BurstBits);
+  if (!same_row) second.row = 4;
+  bank      = bank_of(first);
+  id_first  = -1;
+  id_second = -1;
+  c0        = cyc;
+  for (int c = 0; c < 8; c++) begin
+    if (c == 0) id_first = push_request(1'b0, 1'b0, 1'b0, first);
+    if (c == gap) id_second = push_request(1'b0, 1'b0, 1'b0, second);
+    force_off_now_act[bank] = c >= 1 && c <= refused;
+    @(posedge clk);
+  end
+  force_off_now_act[bank] = 1'b0;
+  if (ents[id_first].t_enq != c0 || ents[id_second].t_enq != c0 + gap) begin
+    fail($sformatf("%s: reads not written as planned", what));
+  end
+  wait_issue(id_first, 100, "first read of the closed bank");
+  wait_issue(id_second, 100, "second read of the closed bank");
+  check_bank_sequence(bank, c0, 1'b0, what);
+  acts = 0;
+  foreach (row_log[i]) begin
+    if (row_log[i].bank == bank && row_log[i].op == CMD_ACT && row_log[i].t >= c0 &&
+        row_log[i].t <= issue_time(id_second)) begin
+      acts++;
+    end
+  end
+  if (same_row && acts != 1) fail($sformatf("%s: %0d ACTs for one row", what, acts));
+  drain(200, what);
+endtask
+
+task automatic test_act_only_pair();
+  begin_test("Model cases 4 and 11 ACT-only candidate of a closed bank");
+  for (int gap = 1; gap <= 3; gap++) begin
+    for (int refused = 0; refused <= 3; refused++) begin
+      act_only_pair(gap, refused, 1'b1);
+      act_only_pair(gap, refused, 1'b0);
+    end
+  end
+  end_test("Model cases 4 and 11 ACT-only candidate of a closed bank");
+endtask
+
+// -----------------------------------------------------------------------------
+// Case 5: an expired write blocked by a reservation
+// -----------------------------------------------------------------------------
+
+// Reads E1 and E2 and write E3 of line L expire. Bank B is open on another
+// row and its PRE is refused, so E1 holds B and E3 cannot use it. Once E1's
+// reservation has settled, nothing but E3 could start write mode, so the mode
+// stays read until the PRE is allowed, and all three issue once it is. The
+// check starts after the grant, because a read turn can end in the grant
+// clocks while E3 still sees B free.
+task automatic test_blocked_write_mode();
+  localparam int unsigned ReadLimit = 8;
+  localparam int unsigned WriteLimit = 24;
+
+  // Direction inputs and the mode are registered behind the reservation flags
+  localparam longint Settle = 2;
+  dram_addr_t line;
+  int         bank;
+  int         ids     [3];
+  longint     t_release;
+  longint     t_break;
+  begin_test("Model case 5 expired write holds write mode");
+  reset_all();
+  cfg_req.rd_age_limit = 12'(ReadLimit);
+  cfg_req.wr_age_limit = 12'(WriteLimit);
+  line                 = make_addr(0, 1, 2, 6, 9 << BurstBits);
+  bank                 = bank_of(line);
+  open_row(make_addr(0, 1, 2, 1, 40 << BurstBits));
+  clocks(40);
+
+  force_off_now_pre[bank] = 1'b1;
+  ids[0]                  = push_request(1'b0, 1'b0, 1'b0, line);
+  ids[1]                  = push_request(1'b0, 1'b0, 1'b0, line);
+  ids[2]                  = push_request(1'b1, 1'b0, 1'b0, line);
+  clocks(WriteLimit + HoldClocks);
+  t_release               = cyc;
+  force_off_now_pre[bank] = 1'b0;
+  foreach (ids[i]) begin
+    if (issue_time(ids[i]) >= 0) fail($sformatf("entry %0d issued with the PRE refused", i + 1));
+  end
+
+  wait_issue(ids[0], PrepareBound, "age holder E1");
+  wait_issue(ids[1], DirectedBound, "read E2");
+  wait_issue(ids[2], DirectedBound, "expired write E3");
+  t_break = mode_break(ents[ids[0]].t_enq + ReadLimit + ReserveSettle + Settle, t_release, 1'b0);
+  $display("  queued in clock %0d, PRE allowed from %0d, CAS of E1 %0d, E2 %0d, E3 %0d",
+           ents[ids[0]].t_enq, t_release, issue_time(ids[0]), issue_time(ids[1]),
+           issue_time(ids[2]));
+  if (t_break >= 0) fail($sformatf("write mode in clock %0d for a write that cannot use its bank",
+                                   t_break));
+  drain(500, "case 5");
+  end_test("Model case 5 expired write holds write mode");
+endtask
+
+// -----------------------------------------------------------------------------
+// Case 6: an expired real-time read waiting on its write
+// -----------------------------------------------------------------------------
+
+// W0 to bank 0, W1 to line L and a real-time read T of L expire while the
+// WRITE of W1 is refused. T waits on W1 and claims no read turn, so W1 holds
+// write mode from T's queue write to its WRITE, across two turn lengths.
+task automatic test_waiting_read_turn();
+  localparam int unsigned AgeLimit = 8;
+  localparam longint Settle = 4;
+  dram_addr_t line;
+  int         bank;
+  int         id_w0;
+  int         id_w1;
+  int         id_t;
+  longint     t_release;
+  longint     t_break;
+  begin_test("Model case 6 waiting real-time read claims no turn");
+  reset_all();
+  cfg_req.rd_age_limit = 12'(AgeLimit);
+  cfg_req.wr_age_limit = 12'(AgeLimit);
+  line                 = make_addr(0, 1, 1, 3, 4 << BurstBits);
+  bank                 = bank_of(line);
+  force_off_wr[bank]   = 1'b1;
+  id_w0                = push_request(1'b1, 1'b0, 1'b0, make_addr(0, 0, 0, 2, 0));
+  id_w1                = push_request(1'b1, 1'b0, 1'b0, line);
+  id_t                 = push_request(1'b0, 1'b1, 1'b0, line);
+  clocks(AgeLimit + HoldClocks);
+  t_release          = cyc;
+  force_off_wr[bank] = 1'b0;
+  if (issue_time(id_w1) >= 0 || issue_time(id_t) >= 0) fail("W1 or T issued with the WRITE refused");
+
+  wait_issue(id_w1, PrepareBound, "write W1");
+  wait_issue(id_t, PrepareBound, "real-time read T");
+  wait_issue(id_w0, DirectedBound, "write W0");
+  if (!(issue_time(id_w1) >= 0 && issue_time(id_w1) < issue_time(id_t))) begin
+    fail("real-time read before its write");
+  end
+  $display("  T queued in clock %0d, WRITE allowed from %0d, W0 %0d, W1 %0d, T %0d",
+           ents[id_t].t_enq, t_release, issue_time(id_w0), issue_time(id_w1), issue_time(id_t));
+  if (issue_time(id_w1) >= 0) begin
+    t_break = mode_break(ents[id_t].t_enq + Settle, issue_time(id_w1), 1'b1);
+    if (t_break >= 0) fail($sformatf("read mode in clock %0d while T waits on W1", t_break));
+  end
+  drain(500, "case 6");
+  end_test("Model case 6 waiting real-time read claims no turn");
+endtask
+
+// -----------------------------------------------------------------------------
+// Case 8: a read written beside the WRITE of its line
+// -----------------------------------------------------------------------------
+
+// The WRITE of W (line L) is chosen in clock k, and a real-time read R of L
+// is written in clock k + offset. Writes to another bank, whose WRITE is
+// refused, then fill the write queue and take the slot that W left. R
+// depends on W only when written before the WRITE is registered, and must
+// never wait on a write of another line. R is real-time so that it ends the
+// write mode of the full queue.
+task automatic read_beside_write(int offset, ref bit offsets_seen[int]);
+  localparam int unsigned Release = 4;
+  localparam longint ReadBound = TurnClocks + 2 + TRtw + TWtr + 16;
+  dram_addr_t line;
+  dram_addr_t other;
+  int         bank;
+  int         other_bank;
+  int         id_w;
+  int         id_r;
+  int         fill     [$];
+  string      what;
+  what = $sformatf("read at WRITE %s %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+  reset_all();
+  cfg_req.wq_high = QueueCountWidth'(QUEUE_DEPTH);
+  cfg_req.wq_low  = QueueCountWidth'(1);
+  line            = make_addr(0, 0, 1, 3, 5 << BurstBits);
+  bank            = bank_of(line);
+  other           = make_addr(0, 1, 3, 2, 0);
+  other_bank      = bank_of(other);
+  open_row(line);
+  force_off_now_wr[bank]   = 1'b1;
+  force_off_wr[other_bank] = 1'b1;
+  id_w                     = push_request(1'b1, 1'b0, 1'b0, line);
+  clocks(20);
+
+  id_r = -1;
+  for (int c = 0; c < Release + 8; c++) begin
+    force_off_now_wr[bank] = c < Release;
+    if (c == Release + offset) begin
+      id_r = push_request(1'b0, 1'b1, 1'b0, line);
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        other.col = BurstColWidth'(i << BurstBits);
+        fill.push_back(push_request(1'b1, 1'b0, 1'b0, other));
+      end
+    end
+    @(posedge clk);
+  end
+  force_off_now_wr[bank] = 1'b0;
+  wait_issue(id_w, DirectedBound, $sformatf("%s: write of the line", what));
+  wait_issue(id_r, ReadBound, $sformatf("%s: real-time read", what));
+  if (issue_time(id_w) >= 0) offsets_seen[int'(ents[id_r].t_enq - issue_time(id_w))] = 1'b1;
+  foreach (fill[i]) begin
+    if (issue_time(fill[i]) >= 0) fail($sformatf("%s: refused WRITE issued", what));
+  end
+  force_off_wr[other_bank] = 1'b0;
+  drain(1000, what);
+endtask
+
+task automatic test_read_beside_write();
+  bit offsets_seen[int];
+  begin_test("Model case 8 read beside a leaving write");
+  for (int offset = -2; offset <= 3; offset++) read_beside_write(offset, offsets_seen);
+  foreach (offsets_seen[offset]) $display("  read written at WRITE %s %0d", offset < 0 ? "-" : "+",
+                                          offset < 0 ? -offset : offset);
+  if (!offsets_seen.exists(1)) fail("no read written while the WRITE was registered");
+  end_test("Model case 8 read beside a leaving write");
+endtask
+
+// -----------------------------------------------------------------------------
+// Case 12: a real-time read of a bank held by an expired write
+// -----------------------------------------------------------------------------
+
+// Write W of line L expires and takes bank B while its WRITE is refused.
+// A real-time read T of another row of B and a read E of L follow. T cannot
+// use B, so it must not end the write mode that W holds, and W, E and T all
+// issue once the WRITE is allowed, W first.
+task automatic test_rt_without_bank();
+  localparam int unsigned WriteLimit = 8;
+  localparam longint Settle = 4;
+  dram_addr_t line;
+  dram_addr_t rt_addr;
+  int         bank;
+  int         id_w;
+  int         id_t;
+  int         id_e;
+  longint     t_release;
+  longint     t_break;
+  begin_test("Model case 12 real-time read without its bank");
+  reset_all();
+  cfg_req.rd_age_limit = 12'd4095;
+  cfg_req.wr_age_limit = 12'(WriteLimit);
+  line                 = make_addr(0, 0, 2, 3, 6 << BurstBits);
+  bank                 = bank_of(line);
+  force_off_wr[bank]   = 1'b1;
+  id_w                 = push_request(1'b1, 1'b0, 1'b0, line);
+  clocks(WriteLimit + 30);
+
+  rt_addr = line;
+  rt_addr.row = 9;
+  id_t = push_request(1'b0, 1'b1, 1'b0, rt_addr);
+  id_e = push_request(1'b0, 1'b0, 1'b0, line);
+  clocks(HoldClocks);
+  t_release          = cyc;
+  force_off_wr[bank] = 1'b0;
+
+  wait_issue(id_w, PrepareBound, "age holder W");
+  wait_issue(id_e, DirectedBound, "read E of the line");
+  wait_issue(id_t, DirectedBound, "real-time read T");
+  $display("  T queued in clock %0d, WRITE allowed from %0d, W %0d, E %0d, T %0d",
+           ents[id_t].t_enq, t_release, issue_time(id_w), issue_time(id_e), issue_time(id_t));
+  if (issue_time(id_t) >= 0 && issue_time(id_t) < issue_time(id_w)) fail("T before the holder");
+  t_break = mode_break(ents[id_e].t_enq + Settle, t_release, 1'b1);
+  if (t_break >= 0) fail($sformatf("read mode in clock %0d while W holds the bank", t_break));
+  drain(500, "case 12");
+  end_test("Model case 12 real-time read without its bank");
+endtask
+
+// -----------------------------------------------------------------------------
+// Case 13: one age reservation per rank
+// -----------------------------------------------------------------------------
+
+// An expired read of bank 0 and an expired write of bank 1 of one rank are
+// offered together. Both banks are open on served rows, their PREs are
+// refused, and a best-effort read hits the open row of each. The rank takes
+// one age reservation, which stops the hit of its own bank only, so exactly
+// one hit issues while the PREs stay refused.
+task automatic one_age_per_rank(bit write_first, int write_shift, ref int held[2]);
+  localparam int unsigned ReadLimit = 21;
+  localparam longint Window = 2 * (TurnClocks + 2) + 24;
+  dram_addr_t read_addr;
+  dram_addr_t write_addr;
+  int         banks      [2];
+  int         id_read;
+  int         id_write;
+  int         hits       [2];
+  int         issued;
+  string      what;
+  what = $sformatf("%s first, write limit %0d", write_first ? "write" : "read",
+                   ReadLimit + write_shift);
+  reset_all();
+  cfg_req.rd_age_limit = 12'(ReadLimit);
+  cfg_req.wr_age_limit = 12'(ReadLimit + write_shift);
+  read_addr            = make_addr(0, 0, 0, 5, 2 << BurstBits);
+  write_addr           = make_addr(0, 1, 1, 5, 3 << BurstBits);
+  banks[0]             = bank_of(read_addr);
+  banks[1]             = bank_of(write_addr);
+  open_row(make_addr(0, 0, 0, 1, 50 << BurstBits));
+  open_row(make_addr(0, 1, 1, 1, 50 << BurstBits));
+  clocks(40);
+
+  foreach (banks[i]) force_off_now_pre[banks[i]] = 1'b1;
+  if (write_first) begin
+    id_write = push_request(1'b1, 1'b0, 1'b0, write_addr);
+    id_read  = push_request(1'b0, 1'b0, 1'b0, read_addr);
+  end else begin
+    id_read  = push_request(1'b0, 1'b0, 1'b0, read_addr);
+    id_write = push_request(1'b1, 1'b0, 1'b0, write_addr);
+  end
+  clocks(ReadLimit + 12);
+  hits[0] = push_request(1'b0, 1'b0, 1'b0, make_addr(0, 0, 0, 1, 51 << BurstBits));
+  hits[1] = push_request(1'b0, 1'b0, 1'b0, make_addr(0, 1, 1, 1, 51 << BurstBits));
+  clocks(Window);
+
+  issued = 0;
+  foreach (hits[i]) begin
+    if (issue_time(hits[i]) >= 0) issued++;
+    else held[i]++;
+  end
+  if (issued != 1) fail($sformatf("%s: %0d of the two row hits issued", what, issued));
+  if (issue_time(id_read) >= 0 || issue_time(id_write) >= 0) begin
+    fail($sformatf("%s: expired entry issued with its PRE refused", what));
+  end
+  foreach (banks[i]) force_off_now_pre[banks[i]] = 1'b0;
+  wait_issue(id_read, DirectedBound, "expired read");
+  wait_issue(id_write, DirectedBound, "expired write");
+  foreach (hits[i]) wait_issue(hits[i], DirectedBound, "row hit");
+  drain(500, what);
+endtask
+
+task automatic test_one_age_per_rank();
+  int held[2];
+  held = '{0, 0};
+  begin_test("Model case 13 one age reservation per rank");
+  for (int first = 0; first < 2; first++) begin
+    for (int shift = -1; shift <= 1; shift++) one_age_per_rank(first[0], shift, held);
+  end
+  $display("  hit held back in bank of the read %0d times, of the write %0d times", held[0],
+           held[1]);
+  end_test("Model case 13 one age reservation per rank");
+endtask
+
+// -----------------------------------------------------------------------------
+// Design review C3: the real-time offer skips a bank with an age holder
+// -----------------------------------------------------------------------------
+
+// An expired write Wx holds bank A while its WRITE is refused. A real-time
+// read T1 of A and then T2 of bank S follow, where a row-hit stream keeps
+// S busy, so T2 needs a reservation to prepare S. T2 must take S although
+// the older T1 waits, and Wx and T1 must follow while the stream runs.
+task automatic test_rt_offer_skips_held_bank();
+  localparam int unsigned WriteLimit = 8;
+  localparam int unsigned StreamClocks = 600;
+  dram_addr_t hot;
+  dram_addr_t held;
+  int         held_bank;
+  int         id_w;
+  int         id_t1;
+  int         id_t2;
+  int         waited;
+  begin_test("C3 real-time offer skips a held bank");
+  reset_all();
+  cfg_req.rd_age_limit = 12'd4095;
+  cfg_req.wr_age_limit = 12'(WriteLimit);
+  hot                  = make_addr(0, 0, 3, 1, 0);
+  open_row(hot);
+  stream_on = 1'b1;
+  fork
+    hit_stream(hot);
+  join_none
+  clocks(60);
+
+  held                    = make_addr(0, 1, 1, 4, 3 << BurstBits);
+  held_bank               = bank_of(held);
+  force_off_wr[held_bank] = 1'b1;
+  id_w                    = push_request(1'b1, 1'b0, 1'b0, held);
+  clocks(WriteLimit + 30);
+  held.row                = 7;
+  id_t1                   = push_request(1'b0, 1'b1, 1'b0, held);
+  clocks(2);
+  hot.row                 = 6;
+  hot.col                 = BurstColWidth'(20);
+  id_t2                   = push_request(1'b0, 1'b1, 1'b0, hot);
+  clocks(20);
+  force_off_wr[held_bank] = 1'b0;
+
+  wait_issue(id_t2, RtPrepBound, "real-time read of the streamed bank");
+  waited = 0;
+  while ((issue_time(id_w) < 0 || issue_time(id_t1) < 0) && waited < StreamClocks) begin
+    clocks(1);
+    waited++;
+  end
+  stream_on = 1'b0;
+  if (issue_time(id_w) < 0) fail("age holder not issued while the stream ran");
+  if (issue_time(id_t1) < 0) fail("real-time read of the held bank not issued while the stream ran");
+  if (issue_time(id_t1) >= 0 && issue_time(id_t1) < issue_time(id_w)) fail("T1 before the holder");
+  $display("  T2 queued in clock %0d, CAS of T2 %0d, Wx %0d, T1 %0d", ents[id_t2].t_enq,
+           issue_time(id_t2), issue_time(id_w), issue_time(id_t1));
+  clocks(8);
+  drain(1000, "C3");
+  end_test("C3 real-time offer skips a held bank");
+endtask
+
+// =============================================================================
 // Run
 // =============================================================================
 
@@ -1556,6 +2011,13 @@ initial begin
   test_handover_count_per_bank();
   test_hazard_write_turn();
   test_holder_hit_limit();
+  test_act_only_pair();
+  test_blocked_write_mode();
+  test_waiting_read_turn();
+  test_read_beside_write();
+  test_rt_without_bank();
+  test_one_age_per_rank();
+  test_rt_offer_skips_held_bank();
   $display("sched: %0d passed, %0d failed", passed, failed);
   if (failed != 0) $fatal(1, "sched: failures");
   $finish;

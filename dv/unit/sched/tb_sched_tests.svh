@@ -1529,8 +1529,7 @@ endtask
 // Counterexamples of the pick model
 // =============================================================================
 
-// Write mode held in clocks [from, upto]: the first clock whose mode differs
-// from value, or -1
+// First clock from from to upto whose write mode differs from value, or -1
 function automatic longint mode_break(longint from, longint upto, bit value);
   for (longint t = from; t <= upto; t++) begin
     if (mode_hist.exists(t) && mode_hist[t] != value) return t;
@@ -1540,8 +1539,7 @@ endfunction
 
 // Row commands of one bank from clock from on must alternate ACT and PRE,
 // starting from the given state
-function automatic void check_bank_sequence(int bank, longint from, bit open_at_start,
-                                            string what);
+function automatic void check_bank_sequence(int bank, longint from, bit open_at_start, string what);
   bit open;
   open = open_at_start;
   foreach (row_log[i]) begin
@@ -1562,7 +1560,7 @@ endfunction
 // PRE, ACT, its CAS and the turnaround in front of it
 localparam longint PrepareBound = TRp + TRcd + TWtr + 8;
 
-// Longest hold of a blocking condition, past two direction turns
+// A blocking condition is held past two direction turns
 localparam longint HoldClocks = 2 * (TurnClocks + 2) + 24;
 
 // -----------------------------------------------------------------------------
@@ -1579,12 +1577,13 @@ task automatic act_only_pair(int gap, int refused, bit same_row);
   int         id_first;
   int         id_second;
   longint     c0;
+  longint     t_second;
   int         acts;
   string      what;
   what = $sformatf("gap %0d, ACT refused %0d, %s row", gap, refused, same_row ? "same" : "other");
   reset_all();
-  first  = make_addr(0, 1, 2, 3, 4 << BurstBits);
-  second = first;
+  first      = make_addr(0, 1, 2, 3, 4 << BurstBits);
+  second     = first;
   second.col = BurstColWidth'(5 << BurstBits);
   if (!same_row) second.row = 4;
   bank      = bank_of(first);
@@ -1604,10 +1603,11 @@ task automatic act_only_pair(int gap, int refused, bit same_row);
   wait_issue(id_first, 100, "first read of the closed bank");
   wait_issue(id_second, 100, "second read of the closed bank");
   check_bank_sequence(bank, c0, 1'b0, what);
-  acts = 0;
+  acts     = 0;
+  t_second = issue_time(id_second);
   foreach (row_log[i]) begin
     if (row_log[i].bank == bank && row_log[i].op == CMD_ACT && row_log[i].t >= c0 &&
-        row_log[i].t <= issue_time(id_second)) begin
+        row_log[i].t <= t_second) begin
       acts++;
     end
   end
@@ -1644,7 +1644,7 @@ task automatic test_blocked_write_mode();
   localparam longint Settle = 2;
   dram_addr_t line;
   int         bank;
-  int         ids     [3];
+  int         ids       [3];
   longint     t_release;
   longint     t_break;
   begin_test("Model case 5 expired write holds write mode");
@@ -1671,11 +1671,10 @@ task automatic test_blocked_write_mode();
   wait_issue(ids[1], DirectedBound, "read E2");
   wait_issue(ids[2], DirectedBound, "expired write E3");
   t_break = mode_break(ents[ids[0]].t_enq + ReadLimit + ReserveSettle + Settle, t_release, 1'b0);
-  $display("  queued in clock %0d, PRE allowed from %0d, CAS of E1 %0d, E2 %0d, E3 %0d",
-           ents[ids[0]].t_enq, t_release, issue_time(ids[0]), issue_time(ids[1]),
-           issue_time(ids[2]));
-  if (t_break >= 0) fail($sformatf("write mode in clock %0d for a write that cannot use its bank",
-                                   t_break));
+  $display("  E1 queued in clock %0d, PRE allowed from %0d", ents[ids[0]].t_enq, t_release);
+  $display("  CAS of E1, E2 and E3 in clocks %0d, %0d and %0d", ents[ids[0]].t_issue,
+           ents[ids[1]].t_issue, ents[ids[2]].t_issue);
+  if (t_break >= 0) fail($sformatf("write mode in clock %0d while E3 cannot use B", t_break));
   drain(500, "case 5");
   end_test("Model case 5 expired write holds write mode");
 endtask
@@ -1710,7 +1709,7 @@ task automatic test_waiting_read_turn();
   clocks(AgeLimit + HoldClocks);
   t_release          = cyc;
   force_off_wr[bank] = 1'b0;
-  if (issue_time(id_w1) >= 0 || issue_time(id_t) >= 0) fail("W1 or T issued with the WRITE refused");
+  if (ents[id_w1].issued || ents[id_t].issued) fail("W1 or T issued with the WRITE refused");
 
   wait_issue(id_w1, PrepareBound, "write W1");
   wait_issue(id_t, PrepareBound, "real-time read T");
@@ -1747,9 +1746,10 @@ task automatic read_beside_write(int offset, ref bit offsets_seen[int]);
   int         other_bank;
   int         id_w;
   int         id_r;
-  int         fill     [$];
+  int         fill       [$];
+  int         distance;
   string      what;
-  what = $sformatf("read at WRITE %s %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+  what = $sformatf("read %0d clocks after the planned WRITE", offset);
   reset_all();
   cfg_req.wq_high = QueueCountWidth'(QUEUE_DEPTH);
   cfg_req.wq_low  = QueueCountWidth'(1);
@@ -1778,7 +1778,10 @@ task automatic read_beside_write(int offset, ref bit offsets_seen[int]);
   force_off_now_wr[bank] = 1'b0;
   wait_issue(id_w, DirectedBound, $sformatf("%s: write of the line", what));
   wait_issue(id_r, ReadBound, $sformatf("%s: real-time read", what));
-  if (issue_time(id_w) >= 0) offsets_seen[int'(ents[id_r].t_enq - issue_time(id_w))] = 1'b1;
+  if (ents[id_w].issued) begin
+    distance               = int'(ents[id_r].t_enq - ents[id_w].t_issue);
+    offsets_seen[distance] = 1'b1;
+  end
   foreach (fill[i]) begin
     if (issue_time(fill[i]) >= 0) fail($sformatf("%s: refused WRITE issued", what));
   end
@@ -1790,8 +1793,7 @@ task automatic test_read_beside_write();
   bit offsets_seen[int];
   begin_test("Model case 8 read beside a leaving write");
   for (int offset = -2; offset <= 3; offset++) read_beside_write(offset, offsets_seen);
-  foreach (offsets_seen[offset]) $display("  read written at WRITE %s %0d", offset < 0 ? "-" : "+",
-                                          offset < 0 ? -offset : offset);
+  foreach (offsets_seen[offset]) $display("  read written %0d clocks after the WRITE", offset);
   if (!offsets_seen.exists(1)) fail("no read written while the WRITE was registered");
   end_test("Model case 8 read beside a leaving write");
 endtask
@@ -1825,10 +1827,10 @@ task automatic test_rt_without_bank();
   id_w                 = push_request(1'b1, 1'b0, 1'b0, line);
   clocks(WriteLimit + 30);
 
-  rt_addr = line;
+  rt_addr     = line;
   rt_addr.row = 9;
-  id_t = push_request(1'b0, 1'b1, 1'b0, rt_addr);
-  id_e = push_request(1'b0, 1'b0, 1'b0, line);
+  id_t        = push_request(1'b0, 1'b1, 1'b0, rt_addr);
+  id_e        = push_request(1'b0, 1'b0, 1'b0, line);
   clocks(HoldClocks);
   t_release          = cyc;
   force_off_wr[bank] = 1'b0;
@@ -1924,9 +1926,11 @@ endtask
 // -----------------------------------------------------------------------------
 
 // An expired write Wx holds bank A while its WRITE is refused. A real-time
-// read T1 of A and then T2 of bank S follow, where a row-hit stream keeps
-// S busy, so T2 needs a reservation to prepare S. T2 must take S although
-// the older T1 waits, and Wx and T1 must follow while the stream runs.
+// read T1 of A and then T2 of another row of bank S follow, where a row-hit
+// stream keeps S busy. The PRE of S is refused until T2 has ended the write
+// mode of Wx and the stream runs again, so T2 needs a reservation to prepare
+// S. T2 must take S although the older T1 waits, and Wx and T1 must follow
+// while the stream runs.
 task automatic test_rt_offer_skips_held_bank();
   localparam int unsigned WriteLimit = 8;
   localparam int unsigned StreamClocks = 600;
@@ -1954,24 +1958,26 @@ task automatic test_rt_offer_skips_held_bank();
   force_off_wr[held_bank] = 1'b1;
   id_w                    = push_request(1'b1, 1'b0, 1'b0, held);
   clocks(WriteLimit + 30);
-  held.row                = 7;
-  id_t1                   = push_request(1'b0, 1'b1, 1'b0, held);
+  held.row = 7;
+  id_t1    = push_request(1'b0, 1'b1, 1'b0, held);
   clocks(2);
-  hot.row                 = 6;
-  hot.col                 = BurstColWidth'(20);
-  id_t2                   = push_request(1'b0, 1'b1, 1'b0, hot);
+  hot.row                         = 6;
+  hot.col                         = BurstColWidth'(20);
+  force_off_now_pre[bank_of(hot)] = 1'b1;
+  id_t2                           = push_request(1'b0, 1'b1, 1'b0, hot);
   clocks(20);
-  force_off_wr[held_bank] = 1'b0;
+  force_off_now_pre[bank_of(hot)] = 1'b0;
+  force_off_wr[held_bank]         = 1'b0;
 
   wait_issue(id_t2, RtPrepBound, "real-time read of the streamed bank");
   waited = 0;
-  while ((issue_time(id_w) < 0 || issue_time(id_t1) < 0) && waited < StreamClocks) begin
+  while (waited < StreamClocks && !(ents[id_w].issued && ents[id_t1].issued)) begin
     clocks(1);
     waited++;
   end
   stream_on = 1'b0;
   if (issue_time(id_w) < 0) fail("age holder not issued while the stream ran");
-  if (issue_time(id_t1) < 0) fail("real-time read of the held bank not issued while the stream ran");
+  if (issue_time(id_t1) < 0) fail("real-time read of bank A not issued while the stream ran");
   if (issue_time(id_t1) >= 0 && issue_time(id_t1) < issue_time(id_w)) fail("T1 before the holder");
   $display("  T2 queued in clock %0d, CAS of T2 %0d, Wx %0d, T1 %0d", ents[id_t2].t_enq,
            issue_time(id_t2), issue_time(id_w), issue_time(id_t1));

@@ -1834,6 +1834,7 @@ task automatic test_rt_without_bank();
   clocks(HoldClocks);
   t_release          = cyc;
   force_off_wr[bank] = 1'b0;
+  if (ents[id_w].issued) fail("W issued with its WRITE refused");
 
   wait_issue(id_w, PrepareBound, "age holder W");
   wait_issue(id_e, DirectedBound, "read E of the line");
@@ -1925,6 +1926,43 @@ endtask
 // Design review C3: the real-time offer skips a bank with an age holder
 // -----------------------------------------------------------------------------
 
+// Best-effort row hits to one bank, one every four clocks, with at most
+// backlog of them queued or pending. The backlog keeps a small read queue
+// from filling while write mode stops the hits.
+task automatic bounded_hit_stream(dram_addr_t addr, int backlog);
+  int col;
+  col = 64;
+  while (stream_on) begin
+    int waiting;
+    waiting = 0;
+    foreach (ents[id]) begin
+      if (!ents[id].issued && !ents[id].rt && bank_of(ents[id].addr) == bank_of(addr)) waiting++;
+    end
+    foreach (pending[i]) if (!pending[i].rt && bank_of(pending[i].addr) == bank_of(addr)) waiting++;
+    if (waiting < backlog) begin
+      dram_addr_t a;
+      a     = addr;
+      a.col = BurstColWidth'(col);
+      col   = (col + 1) % 128;
+      void'(push_request(1'b0, 1'b0, 1'b0, a));
+    end
+    clocks(4);
+  end
+endtask
+
+// Wait until a pushed request has been written into its queue
+task automatic wait_queued(int id, int limit, string what);
+  int waited;
+  waited = 0;
+  while (!ents.exists(
+      id
+  ) && waited < limit) begin
+    clocks(1);
+    waited++;
+  end
+  if (!ents.exists(id)) fail($sformatf("%s not queued in %0d", what, limit));
+endtask
+
 // An expired write Wx holds bank A while its WRITE is refused. A real-time
 // read T1 of A and then T2 of another row of bank S follow, where a row-hit
 // stream keeps S busy. The PRE of S is refused until T2 has ended the write
@@ -1949,7 +1987,7 @@ task automatic test_rt_offer_skips_held_bank();
   open_row(hot);
   stream_on = 1'b1;
   fork
-    hit_stream(hot);
+    bounded_hit_stream(hot, 2);
   join_none
   clocks(60);
 
@@ -1960,12 +1998,15 @@ task automatic test_rt_offer_skips_held_bank();
   clocks(WriteLimit + 30);
   held.row = 7;
   id_t1    = push_request(1'b0, 1'b1, 1'b0, held);
+  wait_queued(id_t1, 40, "real-time read of bank A");
   clocks(2);
   hot.row                         = 6;
   hot.col                         = BurstColWidth'(20);
   force_off_now_pre[bank_of(hot)] = 1'b1;
   id_t2                           = push_request(1'b0, 1'b1, 1'b0, hot);
+  wait_queued(id_t2, 40, "real-time read of bank S");
   clocks(20);
+  if (issue_time(id_w) >= 0) fail("age holder issued with its WRITE refused");
   force_off_now_pre[bank_of(hot)] = 1'b0;
   force_off_wr[held_bank]         = 1'b0;
 

@@ -1579,8 +1579,11 @@ task automatic act_only_pair(int gap, int refused, bit same_row);
   longint     c0;
   longint     t_second;
   int         acts;
+  string      row_kind;
   string      what;
-  what = $sformatf("gap %0d, ACT refused %0d, %s row", gap, refused, same_row ? "same" : "other");
+  row_kind = "other";
+  if (same_row) row_kind = "same";
+  what = $sformatf("gap %0d, ACT refused %0d, %s row", gap, refused, row_kind);
   reset_all();
   first      = make_addr(0, 1, 2, 3, 4 << BurstBits);
   second     = first;
@@ -1867,9 +1870,11 @@ task automatic one_age_per_rank(bit write_first, int write_shift, ref int held[2
   int         id_write;
   int         hits       [2];
   int         issued;
+  string      first_kind;
   string      what;
-  what = $sformatf("%s first, write limit %0d", write_first ? "write" : "read",
-                   ReadLimit + write_shift);
+  first_kind = "read";
+  if (write_first) first_kind = "write";
+  what = $sformatf("%s first, write limit %0d", first_kind, ReadLimit + write_shift);
   reset_all();
   cfg_req.rd_age_limit = 12'(ReadLimit);
   cfg_req.wr_age_limit = 12'(ReadLimit + write_shift);

@@ -371,8 +371,8 @@ that the fix had to settle are listed below.
      - high
      - A real-time read whose bank has an age holder is not offered, so the
        younger read takes its bank and issues.
-     - ``unit-sched`` case "Random traffic, DM off", which hung before the
-       fix on seed 2. ``make unit-sched`` runs seed 1 only
+     - ``unit-sched`` case "C3 real-time offer skips a held bank", which
+       fails on a copy of the RTL without the rule
    * - C4
      - With C3 fixed, the waiting real-time read is offered again two clocks
        after the age holder's CAS. Another expired entry of the bank can be

@@ -435,16 +435,19 @@ another bank or row is named.
    only this stage-1 candidate. The drop of the ACT-only candidate by
    ``KILL_STALE`` cannot be reached while ``SKIP_TOUCHED`` is set, because
    the request then takes its closed flag after the command to its bank is
-   registered. No directed test. The RTL assertion ``ActToClosedBank`` and
-   the device model check it in every simulation.
+   registered. ``unit-sched`` "Model cases 4 and 11 ACT-only candidate of a
+   closed bank", and the RTL assertion ``ActToClosedBank`` and the device
+   model in every simulation.
 5. No switch. Reads E1 and E2 and write E3 of L expire. E1 reserves B and E3
    holds write mode, which never ends because no WRITE can issue. Only
    entries that may use their bank steer the direction (section 5.3 of the
-   microarchitecture). No directed test.
+   microarchitecture). ``unit-sched`` "Model case 5 expired write holds
+   write mode".
 6. No switch. Write W0 to bank 0, write W1 to L and a real-time read of L
    that depends on W1 all expire. The read claims a turn and holds read mode
    while it waits on W1. An expired read with an open dependency claims no
-   turn (section 5.3). No directed test.
+   turn (section 5.3). ``unit-sched`` "Model case 6 waiting real-time read
+   claims no turn".
 7. ``HIT_FROM_COMMAND`` (pick), row-hit bits. A PRE to B issues in the clock
    in which a read of its old row is written, and the entry must take
    row-hit 0 from the PRE. The model reaches the ACT form first, a read of R
@@ -453,7 +456,8 @@ another bank or row is named.
 8. ``DEP_MASK_ISSUING`` (pick), order. A read of L is written in the clock in
    which the WRITE of L is in the stage-2 register and its entry leaves. A
    dependency on the leaving write names a freed slot, and the read hangs or
-   waits on an unrelated write. No directed test.
+   waits on an unrelated write. ``unit-sched`` "Model case 8 read beside a
+   leaving write".
 9. ``RETRY_LOOKS_UP`` (hazard), park order. L is queued, then ports 0 and 1
    both write L. Port 0 parks and port 1 holds. The WRITE releases port 0 and
    port 1 is queued, and port 0 must repeat its lookup or it is queued as a
@@ -467,15 +471,17 @@ another bank or row is named.
 11. ``SKIP_TOUCHED`` (pick), bank state. A read opens closed bank B with its
     ACT-only candidate in clock k. Stage 1 in clock k + 1 still sees B closed
     and registers an ACT, which issues to the open bank in clock k + 2 unless
-    stage 1 leaves out the bank commanded in clock k. Checked as case 4.
+    stage 1 leaves out the bank commanded in clock k. Replayed with case 4.
 12. ``TURN_NEEDS_BANK`` (pick_rows), progress. Write W of L, a real-time
     read T of another row of B and a read E of L are queued, and W holds the
     age reservation of B. If T counts as eligible while it cannot use B, it
-    keeps write mode from starting, and W and E never issue. No directed
-    test.
+    keeps write mode from starting, and W and E never issue.
+    ``unit-sched`` "Model case 12 real-time read without its bank".
 13. ``ONE_AGE_PER_RANK`` (pick), age reservations. An expired read of bank 0
     and an expired write of bank 1 are offered in one clock, and only one age
-    reservation of the rank may be granted. No directed test.
+    reservation of the rank may be granted. ``unit-sched`` "Model case 13
+    one age reservation per rank" shows it through the row hits of both
+    banks, of which exactly one may issue.
 14. ``RT_WAITS_FOR_AGE`` (pick), ownership. E of B expires and is granted B,
     and a real-time read T of B is queued. T must not take B before the CAS
     of E. ``unit-sched`` "B5 expired entries behind a real-time stream".

@@ -271,7 +271,13 @@ listed below with its reason.
 - The replay of `KILL_STALE` covers only the stage-1 candidate path, because
   its drop of the ACT-only candidate cannot be reached while `SKIP_TOUCHED` is
   set (Protocol Models, section 4.2).
-- @@SCHEDCASES@@
+- Dropping the reservation mask from the expired-eligible flag of
+  `pdc_sched_queue` passes the whole scheduler bench. It may be equivalent,
+  because the write hold already masks that flag, but this is not proved.
+- An expired read that claims a turn after a long read period can set write
+  mode for one clock while the grant flags lag, and a dependent read written
+  beside the only queued write can end write mode for one clock. No rule is
+  broken, but each costs a few clocks.
 - The cover points `AllSlotsBusy` and `ReadTagsBackpressured` are also hit by
   tests without AXI traffic, so their counts do not show the traffic cases.
 - A WRITE to the same column of another row releases a parked write for

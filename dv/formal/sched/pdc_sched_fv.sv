@@ -16,8 +16,13 @@ module pdc_sched_fv
     parameter  int unsigned GRANT_GAP         = pdc_sched_fv_pkg::GrantGap,
     parameter  int unsigned OTHER_GRANTS      = pdc_sched_fv_pkg::OtherGrants,
     parameter  int unsigned AGE_BOUND         = pdc_sched_fv_pkg::AgeBound,
-    // Property groups asserted: service, gap, turns, order, helpers
-    parameter  logic [4:0]  CHECKS            = 5'b11111,
+    parameter  int unsigned GRANT_LAG         = pdc_sched_fv_pkg::GrantLag,
+    parameter  int unsigned MISS_PHASE        = pdc_sched_fv_pkg::MissPhase,
+    parameter  int unsigned CLOSED_PHASE      = pdc_sched_fv_pkg::ClosedPhase,
+    parameter  int unsigned HIT_PHASE         = pdc_sched_fv_pkg::HitPhase,
+    // Property groups asserted: service, gap, turns, order, helpers, miss
+    // phase, closed phase, hit phase
+    parameter  logic [7:0]  CHECKS            = 8'b11111111,
     // Set where the proof script frees the registered command of stage 2
     parameter  bit          FREE_ISSUE        = 1'b0,
     localparam int unsigned EntryBits         = $clog2(QUEUE_DEPTH)
@@ -305,6 +310,65 @@ module pdc_sched_fv
   end
 
   // ===========================================================================
+  // Phases of the holder service
+  // ===========================================================================
+
+  // Clocks of the current age holder, past its grant lag, in which its bank
+  // is open with another row, closed, or open with its own row
+  localparam int unsigned PhaseWidth = $clog2(HIT_PHASE + 2);
+
+  logic                         holder_write;
+  logic [      EntryBits-1:0]   holder_index;
+  logic [        Banks-1:0]     holder_bank;
+  logic [       RowWidth-1:0]   holder_row;
+  logic                         bank_open;
+  logic [       RowWidth-1:0]   bank_row;
+  logic                         past_lag;
+  logic                         phase_miss;
+  logic                         phase_closed;
+  logic                         phase_hit;
+  logic [2:0][PhaseWidth-1:0]   phase_q;
+
+  always_comb begin
+    holder_write = 1'b0;
+    holder_index = '0;
+    holder_bank  = '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (age_held[b]) begin
+        holder_write   = holder[b].write;
+        holder_index   = EntryBits'(holder[b].index);
+        holder_bank[b] = 1'b1;
+      end
+    end
+    holder_row = holder_write ? u_dut.u_wrq.req_q[holder_index].addr.row :
+                                u_dut.u_rdq.req_q[holder_index].addr.row;
+    bank_open  = |(holder_bank & u_dut.u_banks.open_q);
+    bank_row   = '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (holder_bank[b]) bank_row = u_dut.u_banks.row_q[b];
+    end
+  end
+
+  assign past_lag     = age_any && (service_q >= ServiceWidth'(GRANT_LAG));
+  assign phase_miss   = past_lag && bank_open && (bank_row != holder_row);
+  assign phase_closed = past_lag && !bank_open;
+  assign phase_hit    = past_lag && bank_open && (bank_row == holder_row);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else if (!age_any) begin
+      phase_q <= '0;
+    end else begin
+      if (phase_miss && (phase_q[0] <= PhaseWidth'(MISS_PHASE))) phase_q[0] <= phase_q[0] + 1'b1;
+      if (phase_closed && (phase_q[1] <= PhaseWidth'(CLOSED_PHASE))) begin
+        phase_q[1] <= phase_q[1] + 1'b1;
+      end
+      if (phase_hit && (phase_q[2] <= PhaseWidth'(HIT_PHASE))) phase_q[2] <= phase_q[2] + 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Age order
   // ===========================================================================
 
@@ -478,6 +542,21 @@ module pdc_sched_fv
   if (CHECKS[0]) begin : g_service
     HolderServed :
     assert property (@(posedge clk_i) !rst_ni || (service_q <= ServiceWidth'(HOLDER_SERVICE)));
+  end
+
+  if (CHECKS[5]) begin : g_miss
+    MissPhaseBounded :
+    assert property (@(posedge clk_i) !rst_ni || (phase_q[0] <= PhaseWidth'(MISS_PHASE)));
+  end
+
+  if (CHECKS[6]) begin : g_closed
+    ClosedPhaseBounded :
+    assert property (@(posedge clk_i) !rst_ni || (phase_q[1] <= PhaseWidth'(CLOSED_PHASE)));
+  end
+
+  if (CHECKS[7]) begin : g_hit
+    HitPhaseBounded :
+    assert property (@(posedge clk_i) !rst_ni || (phase_q[2] <= PhaseWidth'(HIT_PHASE)));
   end
 
   if (CHECKS[4]) begin : g_helpers

@@ -33,6 +33,14 @@ package pdc_sched_fv_pkg;
   localparam int unsigned Dependency = CommandClocks + TurnClocks + 2;
   localparam int unsigned HolderService = GrantLag + RowRun + HolderCommands + Turns + Dependency;
 
+  // The same service split by the state of the holder's bank after the grant
+  // lag. Another entry can still open or close the bank in the lag, but after
+  // it the bank only moves from another open row to closed to the holder's
+  // row, so the three phases follow each other once each.
+  localparam int unsigned MissPhase = RowRun + CommandClocks;
+  localparam int unsigned ClosedPhase = CommandClocks;
+  localparam int unsigned HitPhase = CommandClocks + Turns + Dependency;
+
   // ===========================================================================
   // Grants
   // ===========================================================================

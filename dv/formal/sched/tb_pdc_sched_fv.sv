@@ -37,6 +37,7 @@ module tb_pdc_sched_fv #(
   int unsigned                 longest_service;
   int unsigned                 longest_gap;
   int unsigned                 most_other;
+  int unsigned                 longest_phase[3];
   int unsigned                 load_pct;
   int unsigned                 write_pct;
   int unsigned                 legal_pct;
@@ -134,6 +135,9 @@ module tb_pdc_sched_fv #(
       if (32'(u_fv.gap_q[q]) > longest_gap) longest_gap <= 32'(u_fv.gap_q[q]);
       if (32'(u_fv.other_q[q]) > most_other) most_other <= 32'(u_fv.other_q[q]);
     end
+    for (int p = 0; p < 3; p++) begin
+      if (32'(u_fv.phase_q[p]) > longest_phase[p]) longest_phase[p] <= 32'(u_fv.phase_q[p]);
+    end
     if (u_fv.qreq_valid) requests <= requests + 1;
   end
 
@@ -210,6 +214,9 @@ module tb_pdc_sched_fv #(
         "sched_fv: longest holder %0d of %0d, longest gap %0d of %0d, most other grants %0d of %0d",
         longest_service, pdc_sched_fv_pkg::HolderService, longest_gap, pdc_sched_fv_pkg::GrantGap,
         most_other, pdc_sched_fv_pkg::OtherGrants);
+    $display("sched_fv: longest phases, miss %0d of %0d, closed %0d of %0d, hit %0d of %0d",
+             longest_phase[0], pdc_sched_fv_pkg::MissPhase, longest_phase[1],
+             pdc_sched_fv_pkg::ClosedPhase, longest_phase[2], pdc_sched_fv_pkg::HitPhase);
     $finish;
   end
 

@@ -504,6 +504,8 @@ module pdc_sched_fv
   logic [QueueCountWidth-1:0] wr_queued;
   logic                       holder_broken;
   logic                       dep_broken;
+  logic                       table_broken;
+  logic                       entry_broken;
 
   always_comb begin
     rd_queued = QueueCountWidth'(u_dut.new_q.valid && !u_dut.new_q.req.write);
@@ -524,16 +526,67 @@ module pdc_sched_fv
         if (bank != BankIdWidth'(b)) holder_broken = 1'b1;
         if (!holder[b].write && holder[b].dep_valid &&
             !(valid[1][EntryBits'(holder[b].dep_index)] &&
-              u_dut.u_wrq.urgent_q[EntryBits'(holder[b].dep_index)])) begin
+              u_dut.u_wrq.urgent_q[EntryBits'(holder[b].dep_index)] &&
+              (u_dut.wr_bank[EntryBits'(holder[b].dep_index)] == BankIdWidth'(b)) &&
+              (u_dut.u_wrq.req_q[EntryBits'(holder[b].dep_index)].addr.row ==
+               u_dut.u_rdq.req_q[index].addr.row))) begin
           holder_broken = 1'b1;
         end
+      end
+    end
+    table_broken = 1'b0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      logic [BankIdWidth-1:0] bank;
+      bank = u_dut.rd_bank[e];
+      if (u_dut.u_rdq.open_q[e] != u_dut.u_banks.open_q[bank]) table_broken = 1'b1;
+      if (u_dut.u_rdq.hit_q[e] != (u_dut.u_banks.open_q[bank] &&
+          (u_dut.u_banks.row_q[bank] == u_dut.u_rdq.req_q[e].addr.row))) begin
+        table_broken = 1'b1;
+      end
+      bank = u_dut.wr_bank[e];
+      if (u_dut.u_wrq.open_q[e] != u_dut.u_banks.open_q[bank]) table_broken = 1'b1;
+      if (u_dut.u_wrq.hit_q[e] != (u_dut.u_banks.open_q[bank] &&
+          (u_dut.u_banks.row_q[bank] == u_dut.u_wrq.req_q[e].addr.row))) begin
+        table_broken = 1'b1;
+      end
+    end
+    entry_broken = 1'b0;
+    for (int q = 0; q < 2; q++) begin
+      vec_t pick;
+      logic [QUEUE_DEPTH-1:0][11:0] age;
+      pick = q ? u_dut.u_wrq.free_pick_q : u_dut.u_rdq.free_pick_q;
+      age  = q ? u_dut.u_wrq.age_q : u_dut.u_rdq.age_q;
+      if (!(&valid[q]) && (pick != (~valid[q] & (valid[q] + 1'b1)))) entry_broken = 1'b1;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+          if ((i != j) && valid[q][i] && valid[q][j] && (older[q][i][j] == older[q][j][i])) begin
+            entry_broken = 1'b1;
+          end
+        end
+      end
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        if (valid[q][e] && ((age[e] > 12'(AGE_LIMIT)) || (expired[q][e] != (age[e] == '0)))) begin
+          entry_broken = 1'b1;
+        end
+      end
+    end
+    if (u_dut.issue.cas_valid) begin
+      logic [EntryBits-1:0] index;
+      index = EntryBits'(u_dut.issue.cas_index);
+      if (!valid[u_dut.issue.cas_write_queue][index]) entry_broken = 1'b1;
+      if ((u_dut.issue.cas_write_queue ? u_dut.wr_bank[index] : u_dut.rd_bank[index]) !=
+          u_dut.issue.cas_bank) begin
+        entry_broken = 1'b1;
       end
     end
     dep_broken = 1'b0;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       if (valid[0][e] && u_dut.u_rdq.dep_q[e] &&
           !(valid[1][EntryBits'(u_dut.u_rdq.dep_index_q[e])] &&
-            u_dut.u_wrq.urgent_q[EntryBits'(u_dut.u_rdq.dep_index_q[e])])) begin
+            u_dut.u_wrq.urgent_q[EntryBits'(u_dut.u_rdq.dep_index_q[e])] &&
+            (u_dut.wr_bank[EntryBits'(u_dut.u_rdq.dep_index_q[e])] == u_dut.rd_bank[e]) &&
+            (u_dut.u_wrq.req_q[EntryBits'(u_dut.u_rdq.dep_index_q[e])].addr.row ==
+             u_dut.u_rdq.req_q[e].addr.row))) begin
         dep_broken = 1'b1;
       end
     end
@@ -559,9 +612,20 @@ module pdc_sched_fv
     assert property (@(posedge clk_i) !rst_ni || (phase_q[2] <= PhaseWidth'(HIT_PHASE)));
   end
 
+  // Past the grant lag the bank of a holder only moves from another row to
+  // closed to the holder's row
+  if (|CHECKS[7:5]) begin : g_phase_order
+    PhasesInOrder :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     (((phase_q[1] == '0) || !phase_miss) &&
+                      ((phase_q[2] == '0) || !(phase_miss || phase_closed))));
+  end
+
   if (CHECKS[4]) begin : g_helpers
     HolderConsistent : assert property (@(posedge clk_i) !rst_ni || !holder_broken);
     DependencyQueued : assert property (@(posedge clk_i) !rst_ni || !dep_broken);
+    TableMatches : assert property (@(posedge clk_i) !rst_ni || !table_broken);
+    EntriesSane : assert property (@(posedge clk_i) !rst_ni || !entry_broken);
     CountsMatch :
     assert property (@(posedge clk_i) !rst_ni ||
                      ((rq_count == rd_queued) && (wq_count == wr_queued)));
@@ -581,9 +645,12 @@ module pdc_sched_fv
     assert property (@(posedge clk_i) !rst_ni || (other_q[1] <= OtherWidth'(OTHER_GRANTS)));
   end
 
-  if (CHECKS[3]) begin : g_order
+  if (CHECKS[3] || CHECKS[4]) begin : g_unique
     AgeHolderUnique :
     assert property (@(posedge clk_i) !rst_ni || ((age_held & (age_held - 1'b1)) == '0));
+  end
+
+  if (CHECKS[3]) begin : g_order
     AheadNeverJoined : assert property (@(posedge clk_i) !rst_ni || (ahead_joined == '0));
     ExpiryInOrder : assert property (@(posedge clk_i) !rst_ni || (order_broken == '0));
     GrantToOldest : assert property (@(posedge clk_i) !rst_ni || (grant_behind == '0));

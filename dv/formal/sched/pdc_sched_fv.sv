@@ -562,6 +562,10 @@ module pdc_sched_fv
           if ((i != j) && valid[q][i] && valid[q][j] && (older[q][i][j] == older[q][j][i])) begin
             entry_broken = 1'b1;
           end
+          if ((i != j) && q && valid[1][i] && valid[1][j] &&
+              (u_dut.u_wrq.req_q[i].addr == u_dut.u_wrq.req_q[j].addr)) begin
+            entry_broken = 1'b1;
+          end
         end
       end
       for (int e = 0; e < QUEUE_DEPTH; e++) begin

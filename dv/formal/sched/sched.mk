@@ -34,7 +34,7 @@ FORMAL_TARGETS += formal-sched formal-sched-sim
 formal-sched:
 	@mkdir -p $(SCHED_FORMAL_DIR)
 	$(SBY) -f --sequential --prefix $(SCHED_FORMAL_DIR)/sched dv/formal/sched/sched.sby \
-	  cover shape gap turns order
+	  cover shape closed gap turns order
 
 # The holder service by k-induction, which has not finished, so it stays
 # outside the formal target

@@ -30,8 +30,11 @@ turns: mode bmc
 turns: depth 30
 order: mode prove
 miss: mode prove
+miss: depth 14
 closed: mode prove
+closed: depth 12
 hit: mode prove
+hit: depth 24
 service: timeout 3600
 cover: timeout 900
 shape: timeout 900
@@ -49,9 +52,9 @@ service: smtbmc yices
 gap: abc pdr
 turns: abc bmc3
 order: abc pdr
-miss: abc pdr
-closed: abc pdr
-hit: abc pdr
+miss: smtbmc yices
+closed: smtbmc yices
+hit: smtbmc yices
 
 [script]
 cover: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=0
@@ -60,9 +63,9 @@ service: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.s
 gap: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=2 -G FREE_ISSUE=1
 turns: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=4 -G FREE_ISSUE=1
 order: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=8 -G FREE_ISSUE=1
-miss: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=32
-closed: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=64
-hit: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=128
+miss: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=48
+closed: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=80
+hit: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=144
 prep -top pdc_sched_fv
 flatten
 gap: cutpoint pdc_sched_fv/w:u_dut.issue

@@ -523,6 +523,11 @@ module pdc_sched_fv
       if (holder[b].rt) holder_broken = 1'b1;
       if (holder[b].valid) begin
         if (!valid[holder[b].write][index]) holder_broken = 1'b1;
+        if (!holder[b].write && ((holder[b].dep_valid != u_dut.u_rdq.dep_q[index]) ||
+            (holder[b].dep_valid &&
+             (holder[b].dep_index != u_dut.u_rdq.dep_index_q[index])))) begin
+          holder_broken = 1'b1;
+        end
         if (bank != BankIdWidth'(b)) holder_broken = 1'b1;
         if (!holder[b].write && holder[b].dep_valid &&
             !(valid[1][EntryBits'(holder[b].dep_index)] &&

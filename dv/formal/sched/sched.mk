@@ -34,13 +34,14 @@ FORMAL_TARGETS += formal-sched formal-sched-sim
 formal-sched:
 	@mkdir -p $(SCHED_FORMAL_DIR)
 	$(SBY) -f --sequential --prefix $(SCHED_FORMAL_DIR)/sched dv/formal/sched/sched.sby \
-	  cover shape closed gap turns order
+	  cover shape phases gap turns order
 
-# The holder service by k-induction, which has not finished, so it stays
-# outside the formal target
+# The holder service whole and its phase with the holder's row open, by
+# k-induction, neither of which has been proved, so they stay outside the
+# formal target
 formal-sched-service:
 	@mkdir -p $(SCHED_FORMAL_DIR)
-	$(SBY) -f --prefix $(SCHED_FORMAL_DIR)/sched dv/formal/sched/sched.sby service
+	$(SBY) -f --prefix $(SCHED_FORMAL_DIR)/sched dv/formal/sched/sched.sby service hit
 
 # The same properties as concurrent SVA in Verilator, once per queue entry,
 # on random traffic and on the two directed patterns that starved an entry

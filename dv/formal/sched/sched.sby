@@ -7,11 +7,15 @@
 # task proves on the full design. turns is the same cut model checked to
 # depth 30, because abc pdr did not finish it in 15 minutes. service runs on
 # the full design and has not finished.
+#
+# phases and hit split the holder service by the state of the holder's bank.
+# They run k-induction on the full design, because abc pdr gave no result on
+# either phase in 15 minutes, and assert the helper invariants in the same
+# run. hit has not been proved and stays outside the formal target.
 
 [tasks]
 cover
-miss
-closed
+phases
 hit
 shape
 service
@@ -29,10 +33,8 @@ gap: mode prove
 turns: mode bmc
 turns: depth 30
 order: mode prove
-miss: mode prove
-miss: depth 14
-closed: mode prove
-closed: depth 12
+phases: mode prove
+phases: depth 14
 hit: mode prove
 hit: depth 24
 service: timeout 3600
@@ -41,8 +43,7 @@ shape: timeout 900
 gap: timeout 900
 turns: timeout 900
 order: timeout 900
-miss: timeout 900
-closed: timeout 900
+phases: timeout 900
 hit: timeout 900
 
 [engines]
@@ -52,8 +53,7 @@ service: smtbmc yices
 gap: abc pdr
 turns: abc bmc3
 order: abc pdr
-miss: smtbmc yices
-closed: smtbmc yices
+phases: smtbmc yices
 hit: smtbmc yices
 
 [script]
@@ -63,8 +63,7 @@ service: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.s
 gap: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=2 -G FREE_ISSUE=1
 turns: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=4 -G FREE_ISSUE=1
 order: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=8 -G FREE_ISSUE=1
-miss: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=48
-closed: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=80
+phases: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=112
 hit: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=144
 prep -top pdc_sched_fv
 flatten

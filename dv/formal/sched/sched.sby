@@ -7,9 +7,16 @@
 # task proves on the full design. turns is the same cut model checked to
 # depth 30, because abc pdr did not finish it in 15 minutes. service runs on
 # the full design and has not finished.
+#
+# phases and hit split the holder service by the state of the holder's bank.
+# They run k-induction on the full design, because abc pdr gave no result on
+# either phase in 15 minutes, and assert the helper invariants in the same
+# run. hit has not been proved and stays outside the formal target.
 
 [tasks]
 cover
+phases
+hit
 shape
 service
 gap
@@ -26,12 +33,18 @@ gap: mode prove
 turns: mode bmc
 turns: depth 30
 order: mode prove
+phases: mode prove
+phases: depth 14
+hit: mode prove
+hit: depth 24
 service: timeout 3600
 cover: timeout 900
 shape: timeout 900
 gap: timeout 900
 turns: timeout 900
 order: timeout 900
+phases: timeout 900
+hit: timeout 900
 
 [engines]
 cover: smtbmc yices
@@ -40,6 +53,8 @@ service: smtbmc yices
 gap: abc pdr
 turns: abc bmc3
 order: abc pdr
+phases: smtbmc yices
+hit: smtbmc yices
 
 [script]
 cover: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=0
@@ -48,6 +63,8 @@ service: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.s
 gap: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=2 -G FREE_ISSUE=1
 turns: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=4 -G FREE_ISSUE=1
 order: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=8 -G FREE_ISSUE=1
+phases: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=112
+hit: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=144
 prep -top pdc_sched_fv
 flatten
 gap: cutpoint pdc_sched_fv/w:u_dut.issue

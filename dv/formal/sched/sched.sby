@@ -12,6 +12,8 @@
 # They run k-induction on the full design, because abc pdr gave no result on
 # either phase in 15 minutes, and assert the helper invariants in the same
 # run. hit has not been proved and stays outside the formal target.
+# phases runs its base case and induction as two processes of about ten
+# minutes each, so on two loaded cores it gets 30 minutes.
 
 [tasks]
 cover
@@ -43,7 +45,7 @@ shape: timeout 900
 gap: timeout 900
 turns: timeout 900
 order: timeout 900
-phases: timeout 900
+phases: timeout 1800
 hit: timeout 900
 
 [engines]

@@ -57,13 +57,13 @@ every DQ width, device width, rank count and port count, and queue depths of 8,
 16, 24 and 32. The `layout` build is the reduced build of `make pnr` and
 `make gate`.
 
-| Build         | DQ | Device | Ranks | Queue depth | Ports |
-|---------------|----|--------|-------|-------------|-------|
-| `default`     | 64 | x16    | 1     | 32          | 4     |
-| `dq32_x8_r2`  | 32 | x8     | 2     | 16          | 2     |
-| `dq16_r2_p1`  | 16 | x16    | 2     | 8           | 1     |
-| `dq16_x8_d24` | 16 | x8     | 1     | 24          | 3     |
-| `layout`      | 16 | x16    | 1     | 8           | 2     |
+| Build         | DQ  | Device | Ranks | Queue depth | Ports |
+|---------------|-----|--------|-------|-------------|-------|
+| `default`     | 64  | x16    | 1     | 32          | 4     |
+| `dq32_x8_r2`  | 32  | x8     | 2     | 16          | 2     |
+| `dq16_r2_p1`  | 16  | x16    | 2     | 8           | 1     |
+| `dq16_x8_d24` | 16  | x8     | 1     | 24          | 3     |
+| `layout`      | 16  | x16    | 1     | 8           | 2     |
 
 3. Running
 ----------
@@ -195,17 +195,17 @@ read and write halves. A unit fails on negative slack, an unrouted net, a
 router DRC violation or a report that cannot be read. The units are listed
 below, with slack in ps.
 
-| Unit              | Cells                                     | Area (um2)                               | WC setup                                     | WC hold                                     | BC setup                                     | BC hold                                     | Nets routed                                     | DRC                                     |
-|-------------------|-------------------------------------------|------------------------------------------|----------------------------------------------|---------------------------------------------|----------------------------------------------|---------------------------------------------|-------------------------------------------------|-----------------------------------------|
-| `pdc_map_arb`     | 1,521                                     | 184.9                                    | +507                                         | +7                                          | +829                                         | +24                                         | 1,676 of 1,676                                  | 0                                       |
-| `pdc_maint`       | 2,309                                     | 264.7                                    | +937                                         | +4                                          | +1,251                                       | +22                                         | 2,521 of 2,521                                  | 0                                       |
-| `pdc_csr`         | 4,709                                     | 539.9                                    | +731                                         | +5                                          | +1,057                                       | +12                                         | 4,920 of 4,920                                  | 0                                       |
-| `pdc_dfi`         | 7,337                                     | 934.3                                    | +936                                         | +3                                          | +1,039                                       | +8                                          | 7,728 of 7,728                                  | 0                                       |
-| `pdc_datapath`    | 5,290                                     | 701.5                                    | +670                                         | +13                                         | +911                                         | +19                                         | 5,500 of 5,500                                  | 0                                       |
-| `pdc_timing`      | 9,367                                     | 1,216.1                                  | +683                                         | +13                                         | +911                                         | +14                                         | 9,572 of 9,572                                  | 0                                       |
-| `pdc_axi_port_rd` | not laid out                              |                                          |                                              |                                             |                                              |                                             |                                                 |                                         |
-| `pdc_axi_port_wr` | not laid out                              |                                          |                                              |                                             |                                              |                                             |                                                 |                                         |
-| `pdc_sched`       | @@PENDING: pdc_sched cells, by make pnr@@ | @@PENDING: pdc_sched area, by make pnr@@ | @@PENDING: pdc_sched WC setup, by make pnr@@ | @@PENDING: pdc_sched WC hold, by make pnr@@ | @@PENDING: pdc_sched BC setup, by make pnr@@ | @@PENDING: pdc_sched BC hold, by make pnr@@ | @@PENDING: pdc_sched nets routed, by make pnr@@ | @@PENDING: pdc_sched DRC, by make pnr@@ |
+| Unit              | Cells        | Area (um2) | WC setup | WC hold | BC setup | BC hold | Nets routed      | DRC |
+|-------------------|--------------|------------|----------|---------|----------|---------|------------------|-----|
+| `pdc_map_arb`     | 1,521        | 184.9      | +507     | +7      | +829     | +24     | 1,676 of 1,676   | 0   |
+| `pdc_maint`       | 2,309        | 264.7      | +937     | +4      | +1,251   | +22     | 2,521 of 2,521   | 0   |
+| `pdc_csr`         | 4,709        | 539.9      | +731     | +5      | +1,057   | +12     | 4,920 of 4,920   | 0   |
+| `pdc_dfi`         | 7,337        | 934.3      | +936     | +3      | +1,039   | +8      | 7,728 of 7,728   | 0   |
+| `pdc_datapath`    | 5,290        | 701.5      | +670     | +13     | +911     | +19     | 5,500 of 5,500   | 0   |
+| `pdc_timing`      | 9,367        | 1,216.1    | +683     | +13     | +911     | +14     | 9,572 of 9,572   | 0   |
+| `pdc_sched`       | 35,967       | 4,042.7    | +194     | +46     | +692     | +29     | 36,461 of 36,461 | 0   |
+| `pdc_axi_port_rd` | not laid out |            |          |         |          |         |                  |     |
+| `pdc_axi_port_wr` | not laid out |            |          |         |          |         |                  |     |
 
 `pdc_axi_port_rd` and `pdc_axi_port_wr` have not been laid out from their
 shipped RTL, and the build has not been laid out whole.

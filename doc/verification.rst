@@ -630,6 +630,22 @@ entry leaves.
      - an age holder is released within ``HolderService`` clocks of its first
        clock
      - 36
+   * - ``MissPhaseBounded``
+     - past its grant lag, an age holder spends at most ``MissPhase`` clocks
+       with its bank open on another row
+     - 9
+   * - ``ClosedPhaseBounded``
+     - past its grant lag, an age holder spends at most ``ClosedPhase``
+       clocks with its bank closed
+     - 4
+   * - ``HitPhaseBounded``
+     - past its grant lag, an age holder spends at most ``HitPhase`` clocks
+       with its bank open on its own row
+     - 20
+   * - ``PhasesInOrder``
+     - past the grant lag, the holder's bank moves only from another row to
+       closed to the holder's row
+     - none
    * - ``ReadGrantFollows``, ``WriteGrantFollows``
      - while the queue has an expired entry and its oldest expired entry does
        not leave, a clock without an age holder comes at most ``GrantGap``
@@ -685,6 +701,18 @@ The terms of ``HolderService`` are listed below.
    * - Total, ``HolderService``
      -
      - 36
+
+``HolderServed`` is also split by the state of the holder's bank. Every clock
+of a holder is one of its first three clocks (the grant lag) or falls in
+exactly one of three phases, and each phase has a counter of the holder's
+clocks in it. The miss phase, with the bank open on another row, holds the
+run of that row and the three clocks after it, and the holder's PRE
+(``RUN_CLOCKS`` + 3 + ``FAIR_WINDOW`` + 3, 9 clocks). The direction does not
+count there, because the holder's PRE is allowed in either mode. The closed
+phase holds the holder's ACT (``FAIR_WINDOW`` + 3, 4 clocks). The hit phase
+holds the holder's CAS, the direction turns and the dependency write
+(20 clocks). The phases add up to 3 + 9 + 4 + 20 = 36 clocks, which is
+``HolderService``.
 
 ``GrantGap`` is 3. A release reaches the bank flags of the entries two
 clocks after the holder's last clock, and the offer is registered, so the
@@ -757,11 +785,12 @@ the composed bound in simulation only.
 4.6 Age bound runs
 ------------------
 
-The sby file ``dv/formal/sched/sched.sby`` holds six tasks. ``make
-formal-sched`` runs ``cover``, ``shape``, ``gap``, ``turns`` and ``order``,
-each with a timeout of 15 minutes that fails the target. ``make formal-sched-service``
-runs ``service``, with a timeout of one hour, outside ``make formal``,
-because it has not finished. The tasks are listed below.
+The sby file ``dv/formal/sched/sched.sby`` holds eight tasks. ``make
+formal-sched`` runs ``cover``, ``shape``, ``phases``, ``gap``, ``turns`` and
+``order`` one after another, each with a timeout that fails the target (30
+minutes for ``phases``, 15 for the others). ``make formal-sched-service``
+runs ``service`` and ``hit`` outside ``make formal``, because neither has
+been proved. The tasks are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -783,6 +812,21 @@ because it has not finished. The tasks are listed below.
      - ``IssueShape``
      - abc pdr
      - proved in 18 s
+   * - ``phases``
+     - full design
+     - ``MissPhaseBounded``, ``ClosedPhaseBounded``, ``PhasesInOrder``,
+       ``AgeHolderUnique``, and the helpers ``HolderConsistent``,
+       ``DependencyQueued``, ``CountsMatch``, ``TableMatches`` and
+       ``EntriesSane``
+     - smtbmc yices, k-induction of depth 14
+     - proved in 554 s (714 s of CPU). Induction fails at depth 12
+   * - ``hit``
+     - full design
+     - ``HitPhaseBounded`` and the helpers of ``phases``
+     - smtbmc yices, k-induction of depth 24
+     - not proved. Induction fails with a read holder whose dependency write
+       waits through several write turns, and whether that state is
+       reachable has not been decided
    * - ``gap``
      - ``issue`` cut free
      - ``ReadGrantFollows``, ``WriteGrantFollows``
@@ -814,8 +858,7 @@ because it has not finished. The tasks are listed below.
        and did not finish step 44, the first at which a holder granted after
        reset can pass 36 clocks, in 11 minutes
 
-``make formal-sched`` took 14 minutes 0 seconds with the tasks run one at a
-time, 13 minutes 24 seconds of CPU, on that machine.
+``make formal-sched`` took @@FORMALTIME@@ with the tasks run one at a time.
 
 The bounded ``turns`` check can fail only after the other queue has taken its
 fourth grant in one interval. On the cut model that count is first reached at
@@ -864,6 +907,14 @@ harness with one bound lowered below its derivation.
      - 3
      - ``turns``
      - counterexample to ``WriteTurnKept`` at step 16 in 34 s
+   * - Early PRE of a write holder blocked, ``pdc_sched_queue.sv``
+     - ``pre_ok = (privileged_q[e] && run_done_q[e]) ||``
+     - ``pre_ok = (privileged_q[e] && run_done_q[e] && !WRITE) ||``
+     - ``phases``
+     - induction step fails on ``MissPhaseBounded``, with a write holder ten
+       clocks in the miss phase. The base case was stopped before it ended,
+       so the proof gave no counterexample from reset. ``make
+       formal-sched-sim`` fails ``MissPhaseBounded`` at 37,695 ns
 
 ``make formal-sched-sim`` runs the harness with every property above and
 ``TrackedAgeBound`` as concurrent SVA. Its results are listed below.

@@ -588,3 +588,24 @@ RTL.
        once a request holds its bank.
      - ``unit-sched`` "Row hits ahead of an age holder". ``be_wait_order``
        still checks the earlier wording and is listed as a known failure.
+   * - G4
+     - The row-run clock limit of ``pdc_sched_banks`` was a local constant
+       of 32, so every holder in the age proof carried a run term of 35
+       clocks and the bounds were out of reach of the solver.
+     - low
+     - ``RUN_CLOCKS`` is a parameter of ``pdc_sched`` with the default 32, so
+       the shipped netlist is unchanged, and the age harness runs it at 2.
+     - ``make formal-sched``, ``make unit-sched``
+   * - G5
+     - The first derivation of the grants that the other queue can take
+       between two events of a queue gave 3. After a holder of the head's
+       bank is released, the stale bank flags hide the head for two clocks,
+       and the other queue can take the rank in that time as well as on its
+       turn. The age-bound testbench saw a read head wait behind four write
+       grants.
+     - medium
+     - The bound ``OtherGrants`` is 4, derived again from the rules. The
+       design is unchanged, and the count of 4 is reachable on the full
+       design.
+     - ``make formal-sched`` (``turns`` and the ``OtherAtLimit`` cover),
+       ``make formal-sched-sim``

@@ -247,7 +247,16 @@ listed below with its reason.
 - Stage 1 of the scheduler picks among a whole queue in one clock and is the
   deepest logic of the block. It is not split, because that would change the
   pipeline clocks of the microarchitecture.
-- @@AGEPROOF@@
+- The age bound of 800 clocks at queue depth 4 is composed from local
+  properties by a written argument and checked whole only in simulation
+  ("Plasencia-DDRC Verification Plan", sections 4.5 and 4.6).
+- Of those properties, `HitPhaseBounded` (20 of the 36 clocks of a holder's
+  service) is not proved, because k-induction ends in an induction
+  counterexample whose reachability has not been decided.
+- `ReadTurnKept` and `WriteTurnKept` are checked to depth 30 only, because
+  abc pdr did not finish them in 15 minutes.
+- The planted bug of the holder's PRE makes the `phases` induction fail, but
+  its base case was stopped before it gave a counterexample from reset.
 - The age harness leaves out real-time reads, maintenance, merges, a second
   rank and read FIFO back-pressure, which the scheduler bench and the
   top-level tests cover instead ("Plasencia-DDRC Verification Plan",

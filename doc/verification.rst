@@ -858,7 +858,8 @@ been proved. The tasks are listed below.
        and did not finish step 44, the first at which a holder granted after
        reset can pass 36 clocks, in 11 minutes
 
-``make formal-sched`` took @@FORMALTIME@@ with the tasks run one at a time.
+``make formal-sched`` took 1,299 s with the tasks run one at a time, on six
+cores shared with a synthesis run.
 
 The bounded ``turns`` check can fail only after the other queue has taken its
 fourth grant in one interval. On the cut model that count is first reached at

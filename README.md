@@ -151,17 +151,18 @@ pins of the testbench, on seed 1 of the default build unless stated.
 The sign-off checks are listed below. "Plasencia-DDRC Verification Plan" gives
 the tests, proofs and settings behind them.
 
-| Check                                         | Result                                                                                  | Target                                                                                                 |
-|-----------------------------------------------|-----------------------------------------------------------------------------------------|--------------------------------------------------------------------------------------------------------|
-| CI time on eight and on two cores             | @@PENDING: make ci summary and wall time on eight and on two cores, by .ci/run@@        | `.ci/run`                                                                                              |
-| Unit benches and top-level tests, every build | @@PENDING: runs passed, failed and known-failing, by make coverage@@                    | `make coverage`                                                                                        |
-| Line, branch and cover point coverage         | @@PENDING: line and branch coverage and cover points hit, by make coverage@@            | `make coverage`                                                                                        |
-| Mutants                                       | @@PENDING: mutants killed, waived and surviving, by make mutants@@                      | `make mutants`                                                                                         |
-| Timing tracker proof                          | @@PENDING: timing tracker proof, by make formal-timing@@                                | `make formal-timing`                                                                                   |
-| Age bound proof, queue depth 4                | @@PENDING: age-bound proof, by make formal-sched@@                                      | `make formal-sched`                                                                                    |
-| Age bound in simulation                       | @@PENDING: age bound in simulation, by make formal-sched-sim@@                          | `make formal-sched-sim`                                                                                |
-| Lint and elaboration                          | passed on every build                                                                   | `make lint`, `make elab`                                                                               |
-| Murphi models                                 | no error, hazard model 4,376,941 states, pick model 369,609, 179,429 and 510,901 states | `make model-pdc_hazard`, `make model-pdc_pick`, `make model-pdc_pick_rows`, `make model-pdc_pick_bank` |
+| Check                                         | Result                                                                                                                                                                                                 | Target                                                                                                 |
+|-----------------------------------------------|--------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|--------------------------------------------------------------------------------------------------------|
+| CI time on eight and on two cores             | @@PENDING: make ci summary and wall time on eight and on two cores, by .ci/run@@                                                                                                                       | `.ci/run`                                                                                              |
+| Unit benches and top-level tests, every build | @@PENDING: runs passed, failed and known-failing, by make coverage@@                                                                                                                                   | `make coverage`                                                                                        |
+| Line, branch and cover point coverage         | @@PENDING: line and branch coverage and cover points hit, by make coverage@@                                                                                                                           | `make coverage`                                                                                        |
+| Mutants                                       | @@PENDING: mutants killed, waived and surviving, by make mutants@@                                                                                                                                     | `make mutants`                                                                                         |
+| Timing tracker proof                          | @@PENDING: timing tracker proof, by make formal-timing@@                                                                                                                                               | `make formal-timing`                                                                                   |
+| Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30, all in 1,299 s | `make formal-sched`                                                                                    |
+| Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                             | `make formal-sched-service`                                                                            |
+| Age bound in simulation                       | @@PENDING: age bound in simulation, by make formal-sched-sim@@                                                                                                                                         | `make formal-sched-sim`                                                                                |
+| Lint and elaboration                          | passed on every build                                                                                                                                                                                  | `make lint`, `make elab`                                                                               |
+| Murphi models                                 | no error, hazard model 4,376,941 states, pick model 369,609, 179,429 and 510,901 states                                                                                                                | `make model-pdc_hazard`, `make model-pdc_pick`, `make model-pdc_pick_rows`, `make model-pdc_pick_bank` |
 
 7. Synthesis
 ------------
@@ -215,10 +216,10 @@ flops starting at X. The control outputs must be known from the second clock of
 reset, and eight lines written through each port must read back. The results
 are listed below.
 
-| Netlist     | Result                                                    | Target      |
-|-------------|-----------------------------------------------------------|-------------|
-| Synthesized | @@PENDING: netlist test result and clocks, by make gate@@ | `make gate` |
-| Routed      | not run                                                   |             |
+| Netlist                    | Result                                                                       | Target      |
+|----------------------------|------------------------------------------------------------------------------|-------------|
+| Synthesized, 159,521 cells | passed in 2,454 clocks, control outputs known from the second clock of reset | `make gate` |
+| Routed                     | not run, because the build has not been laid out whole                       |             |
 
 9. Known issues
 ---------------

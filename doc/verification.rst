@@ -1154,7 +1154,7 @@ results.
      - @@PENDING: mutants killed, proved equivalent, waived and surviving, make mutants@@
      - ``make mutants``
    * - Timing tracker proof, tasks ``r1``, ``r2`` and ``x8``
-     - @@PENDING: timing tracker proof result, make formal@@
+     - passed, k-induction of depth 8 on every task
      - ``make formal``
    * - Lint and elaboration, every build
      - @@PENDING: lint and elaboration result, make lint and make elab@@

@@ -157,10 +157,10 @@ the tests, proofs and settings behind them.
 | Unit benches and top-level tests, every build | @@PENDING: runs passed, failed and known-failing, by make coverage@@                                                                                                                                   | `make coverage`                                                                                        |
 | Line, branch and cover point coverage         | @@PENDING: line and branch coverage and cover points hit, by make coverage@@                                                                                                                           | `make coverage`                                                                                        |
 | Mutants                                       | @@PENDING: mutants killed, waived and surviving, by make mutants@@                                                                                                                                     | `make mutants`                                                                                         |
-| Timing tracker proof                          | @@PENDING: timing tracker proof, by make formal-timing@@                                                                                                                                               | `make formal-timing`                                                                                   |
+| Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8                                                                                                                                  | `make formal-timing`                                                                                   |
 | Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30, all in 1,299 s | `make formal-sched`                                                                                    |
 | Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                             | `make formal-sched-service`                                                                            |
-| Age bound in simulation                       | @@PENDING: age bound in simulation, by make formal-sched-sim@@                                                                                                                                         | `make formal-sched-sim`                                                                                |
+| Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each) and on two directed patterns, longest wait 95 clocks against the composed bound of 800                               | `make formal-sched-sim`                                                                                |
 | Lint and elaboration                          | passed on every build                                                                                                                                                                                  | `make lint`, `make elab`                                                                               |
 | Murphi models                                 | no error, hazard model 4,376,941 states, pick model 369,609, 179,429 and 510,901 states                                                                                                                | `make model-pdc_hazard`, `make model-pdc_pick`, `make model-pdc_pick_rows`, `make model-pdc_pick_bank` |
 

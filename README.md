@@ -174,17 +174,17 @@ minimum on inputs and 0 ps on outputs. Reset paths are timed only after
 placement, because the reset net is unbuffered until then. The worst slack of
 each unit is given below in ps, with the logic levels of its worst WC path.
 
-| Unit                  | Cells                                       | WC setup                                       | WC hold                                       | BC setup                                       | BC hold                                       | Levels                                       |
-|-----------------------|---------------------------------------------|------------------------------------------------|-----------------------------------------------|------------------------------------------------|-----------------------------------------------|----------------------------------------------|
-| `pdc_axi_port` (four) | 229,612                                     | +258                                           | +52                                           | +1,077                                         | +28                                           | 34                                           |
-| `pdc_csr`             | @@PENDING: pdc_csr cells, by make synth@@   | @@PENDING: pdc_csr WC setup, by make synth@@   | @@PENDING: pdc_csr WC hold, by make synth@@   | @@PENDING: pdc_csr BC setup, by make synth@@   | @@PENDING: pdc_csr BC hold, by make synth@@   | @@PENDING: pdc_csr levels, by make synth@@   |
-| `pdc_datapath`        | 17,792                                      | +1,042                                         | +81                                           | +1,280                                         | +38                                           | 12                                           |
-| `pdc_dfi`             | 6,012                                       | +752                                           | +59                                           | +1,319                                         | +31                                           | 28                                           |
-| `pdc_maint`           | 1,750                                       | +1,191                                         | +71                                           | +1,372                                         | +37                                           | 12                                           |
-| `pdc_map_arb`         | 1,509                                       | +482                                           | +83                                           | +1,211                                         | +39                                           | 29                                           |
-| `pdc_sched`           | @@PENDING: pdc_sched cells, by make synth@@ | @@PENDING: pdc_sched WC setup, by make synth@@ | @@PENDING: pdc_sched WC hold, by make synth@@ | @@PENDING: pdc_sched BC setup, by make synth@@ | @@PENDING: pdc_sched BC hold, by make synth@@ | @@PENDING: pdc_sched levels, by make synth@@ |
-| `pdc_timing`          | 7,527                                       | +1,156                                         | +75                                           | +1,526                                         | +36                                           | 11                                           |
-| `pdc_top` glue        | 48                                          | +1,046                                         | +80                                           | +1,287                                         | +38                                           | 9                                            |
+| Unit                  | Cells   | Macros | WC setup | WC hold | BC setup | BC hold | Levels |
+|-----------------------|---------|--------|----------|---------|----------|---------|--------|
+| `pdc_axi_port` (four) | 229,612 | 16     | +258     | +52     | +1,076   | +28     | 34     |
+| `pdc_csr`             | 3,792   | 0      | +972     | +41     | +1,242   | +37     | 11     |
+| `pdc_datapath`        | 17,792  | 0      | +1,040   | +81     | +1,278   | +38     | 12     |
+| `pdc_dfi`             | 6,034   | 0      | +727     | +60     | +1,321   | +31     | 24     |
+| `pdc_maint`           | 1,750   | 0      | +1,217   | +71     | +1,372   | +37     | 14     |
+| `pdc_map_arb`         | 1,509   | 0      | +496     | +83     | +1,217   | +39     | 29     |
+| `pdc_sched`           | 137,297 | 0      | +552     | +70     | +1,249   | +32     | 25     |
+| `pdc_timing`          | 7,525   | 0      | +1,153   | +78     | +1,529   | +37     | 13     |
+| `pdc_top` glue        | 48      | 0      | +1,046   | +80     | +1,287   | +38     | 9      |
 
 8. Layout and gate-level test
 -----------------------------

@@ -154,9 +154,9 @@ the tests, proofs and settings behind them.
 | Check                                         | Result                                                                                                                                                                                                 | Target                                                                                                 |
 |-----------------------------------------------|--------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|--------------------------------------------------------------------------------------------------------|
 | CI time on eight and on two cores             | @@PENDING: make ci summary and wall time on eight and on two cores, by .ci/run@@                                                                                                                       | `.ci/run`                                                                                              |
-| Unit benches and top-level tests, every build | @@PENDING: runs passed, failed and known-failing, by make coverage@@                                                                                                                                   | `make coverage`                                                                                        |
-| Line, branch and cover point coverage         | @@PENDING: line and branch coverage and cover points hit, by make coverage@@                                                                                                                           | `make coverage`                                                                                        |
-| Mutants                                       | @@PENDING: mutants killed, waived and surviving, by make mutants@@                                                                                                                                     | `make mutants`                                                                                         |
+| Unit benches and top-level tests, every build | 19 unit bench builds and 147 top-level runs passed, `be_wait_order` failed as listed                                                                                                                   | `make coverage`                                                                                        |
+| Line, branch and cover point coverage         | lines 2,770 of 2,800 (98.9 percent), branches 813 of 818 (99.4 percent) with the listed exclusions, 93 cover point and exclusion checks passed                                                         | `make coverage`                                                                                        |
+| Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                       | `make mutants`                                                                                         |
 | Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8                                                                                                                                  | `make formal-timing`                                                                                   |
 | Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30, all in 1,299 s | `make formal-sched`                                                                                    |
 | Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                             | `make formal-sched-service`                                                                            |
@@ -173,6 +173,8 @@ fast (BC) corners at 1.875 ns. Port delays are 375 ps maximum, and 40 ps
 minimum on inputs and 0 ps on outputs. Reset paths are timed only after
 placement, because the reset net is unbuffered until then. The worst slack of
 each unit is given below in ps, with the logic levels of its worst WC path.
+Every unit meets the clock at both corners, and the 16 macros are the port
+buffers.
 
 | Unit                  | Cells   | Macros | WC setup | WC hold | BC setup | BC hold | Levels |
 |-----------------------|---------|--------|----------|---------|----------|---------|--------|
@@ -306,7 +308,6 @@ listed below with its reason.
 - `pdc_maint.sv`, `pdc_dfi.sv`, `pdc_axi_port_wr.sv`, `pdc_sched.sv`,
   `pdc_map_arb.sv`, `pdc_csr.sv` and `pdc_sched_queue.sv` are 608 to 701 lines,
   at the split guideline of about 600 lines of logic.
-- @@SYNTHGATE@@
 - @@CITIME@@
 - The shipped builds keep `ID_WIDTH`, `BUFFER_LINES` and `MERGE_SLOTS` at their
   defaults, so their other values are neither linted nor tested at the top

@@ -151,18 +151,18 @@ pins of the testbench, on seed 1 of the default build unless stated.
 The sign-off checks are listed below. "Plasencia-DDRC Verification Plan" gives
 the tests, proofs and settings behind them.
 
-| Check                                         | Result                                                                                                                                                                                                 | Target                                                                                                 |
-|-----------------------------------------------|--------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|--------------------------------------------------------------------------------------------------------|
-| CI time on eight and on two cores             | @@PENDING: make ci summary and wall time on eight and on two cores, by .ci/run@@                                                                                                                       | `.ci/run`                                                                                              |
-| Unit benches and top-level tests, every build | 19 unit bench builds and 147 top-level runs passed, `be_wait_order` failed as listed                                                                                                                   | `make coverage`                                                                                        |
-| Line, branch and cover point coverage         | lines 2,770 of 2,800 (98.9 percent), branches 813 of 818 (99.4 percent) with the listed exclusions, 93 cover point and exclusion checks passed                                                         | `make coverage`                                                                                        |
-| Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                       | `make mutants`                                                                                         |
-| Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8                                                                                                                                  | `make formal-timing`                                                                                   |
-| Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30, all in 1,299 s | `make formal-sched`                                                                                    |
-| Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                             | `make formal-sched-service`                                                                            |
-| Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each) and on two directed patterns, longest wait 95 clocks against the composed bound of 800                               | `make formal-sched-sim`                                                                                |
-| Lint and elaboration                          | passed on every build                                                                                                                                                                                  | `make lint`, `make elab`                                                                               |
-| Murphi models                                 | no error, hazard model 4,376,941 states, pick model 369,609, 179,429 and 510,901 states                                                                                                                | `make model-pdc_hazard`, `make model-pdc_pick`, `make model-pdc_pick_rows`, `make model-pdc_pick_bank` |
+| Check                                         | Result                                                                                                                                                                                                                    | Target                                                                                                 |
+|-----------------------------------------------|---------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|--------------------------------------------------------------------------------------------------------|
+| CI time on eight and on two cores             | eight cores: `ci: 5 passed, 0 failed` in 19.1 minutes (coverage 1,060 s, formal 1,143 s, mutants 834 s side by side). Two cores (`taskset -c 0,1`): 67.4 minutes, in a run made before the `phases` task of the age proof | `.ci/run`                                                                                              |
+| Unit benches and top-level tests, every build | 19 unit bench builds and 147 top-level runs passed, `be_wait_order` failed as listed                                                                                                                                      | `make coverage`                                                                                        |
+| Line, branch and cover point coverage         | lines 2,770 of 2,800 (98.9 percent), branches 813 of 818 (99.4 percent) with the listed exclusions, 93 cover point and exclusion checks passed                                                                            | `make coverage`                                                                                        |
+| Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                                          | `make mutants`                                                                                         |
+| Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8                                                                                                                                                     | `make formal-timing`                                                                                   |
+| Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30, all in 1,299 s                    | `make formal-sched`                                                                                    |
+| Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                                                | `make formal-sched-service`                                                                            |
+| Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each) and on two directed patterns, longest wait 95 clocks against the composed bound of 800                                                  | `make formal-sched-sim`                                                                                |
+| Lint and elaboration                          | passed on every build                                                                                                                                                                                                     | `make lint`, `make elab`                                                                               |
+| Murphi models                                 | no error, hazard model 4,376,941 states, pick model 369,609, 179,429 and 510,901 states                                                                                                                                   | `make model-pdc_hazard`, `make model-pdc_pick`, `make model-pdc_pick_rows`, `make model-pdc_pick_bank` |
 
 7. Synthesis
 ------------
@@ -308,7 +308,9 @@ listed below with its reason.
 - `pdc_maint.sv`, `pdc_dfi.sv`, `pdc_axi_port_wr.sv`, `pdc_sched.sv`,
   `pdc_map_arb.sv`, `pdc_csr.sv` and `pdc_sched_queue.sv` are 608 to 701 lines,
   at the split guideline of about 600 lines of logic.
-- @@CITIME@@
+- `.ci/run` takes 67 minutes on two cores, over the half-hour aim but inside
+  the 120-minute limit. That figure predates the `phases` task of the age
+  proof, which adds about 12 minutes of CPU to the formal step.
 - The shipped builds keep `ID_WIDTH`, `BUFFER_LINES` and `MERGE_SLOTS` at their
   defaults, so their other values are neither linted nor tested at the top
   level. Only the datapath bench runs one and two merge slots.

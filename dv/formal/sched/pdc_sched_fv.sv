@@ -94,15 +94,21 @@ module pdc_sched_fv
     end
   end
 
+  // Built apart and assigned whole, because the slang front end of Yosys
+  // reads uninitialized memory for a struct built field by field in a loop,
+  // which crashed a later pass at random
+  logic [3:0][BankIds-1:0][Phases-1:0] legal_cmd;
+
   always_comb begin
-    legal_next = '0;
-    for (int b = 0; b < Banks; b++) begin
-      legal_next.act[b] = {2{legal_in[0][b]}};
-      legal_next.pre[b] = {2{legal_in[1][b]}};
-      legal_next.rd[b]  = {2{legal_in[2][b]}};
-      legal_next.wr[b]  = {2{legal_in[3][b]}};
+    legal_cmd = '0;
+    for (int c = 0; c < 4; c++) begin
+      for (int b = 0; b < Banks; b++) begin
+        legal_cmd[c][b] = {Phases{legal_in[c][b]}};
+      end
     end
   end
+
+  assign legal_next = '{act: legal_cmd[0], pre: legal_cmd[1], rd: legal_cmd[2], wr: legal_cmd[3], default: '0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -30,8 +30,9 @@ path moves one beat per controller clock.
 ========
 
 The units below sit under ``pdc_top``. The types that cross a unit boundary
-are defined once in ``pdc_pkg``, except the timing holds that ``pdc_dfi``
-passes to ``pdc_timing``, which are defined in ``pdc_timing_pkg``.
+are defined once in ``pdc_pkg``, except the timing holds and flags that
+``pdc_dfi`` and ``pdc_timing`` exchange, which are defined in
+``pdc_timing_pkg``.
 
 ================  =============================================================
 Unit              Contents
@@ -277,8 +278,9 @@ A WRAP burst that returns to its first line sends one request for that line.
 A write keeps the line's slot until the last visit has filled it, and a read
 delivers the line's beats in two runs from one slot, whose return visit holds
 only a record. W data fills write-buffer slots, one line each, and B is sent
-in AW order once every line of the burst is queued. A FIXED burst takes no
-slot and sends no line request.
+in AW order once every line of the burst is queued. A FIXED burst sends no
+line request. A FIXED write takes no slot, and a FIXED read takes a
+read-buffer slot for its record only.
 
 The read side is built from the units below.
 
@@ -317,9 +319,10 @@ because its timing is fixed by the DRAM.
 a line are still being written. A read of the real-time port goes first.
 Best-effort reads are chosen round-robin, write lines come from the lookup
 stage of section 4.3, and a waiting write line takes the start after every
-read line. The line address is decoded with the address map of
-"Plasencia-DDRC Interface Specification", section 6, in the clock of the
-start.
+read line. Addresses are decoded with the address map of "Plasencia-DDRC
+Interface Specification", section 6. A read line is decoded in the clock of
+its start, and a write line in every clock in which it is held in the lookup
+or write stage.
 
 4.3 Hazards
 -----------
@@ -546,9 +549,11 @@ t + 2, so stage 2 can still choose an ACT, PRE or CAS of another entry of the
 bank up to clock t + 2. The run counters follow the command register, and
 stage 1 in clock k sees every CAS chosen up to clock k - 3. After the CAS that
 ends a run, other entries can therefore still be chosen in the next three
-clocks. A bank takes a CAS at most every tCCD_L, which is at least 5 tCK (3
-clocks), so the largest run served before the gate closes is ``MinRun`` + 1
-(5) CAS.
+clocks. A bank is sent at most one command in three clocks, because stage 2
+drops a bank sent a command in the previous clock and stage 1 leaves it out
+in the clock after. One more CAS therefore fits in those three clocks,
+whatever tCCD_L, and the largest run served before the gate closes is
+``MinRun`` + 1 (5) CAS.
 
 Waiting for one age holder adds its service once to the real-time bound. The
 holder may need the other direction after a full turn of the current one, and
@@ -815,8 +820,8 @@ Clock  Stage
 =====  ========================================================================
 
 A returned beat reaches RVALID one clock after its DFI valid, or two with
-read DBI (section 3.6). One line starts per clock and a burst holds the data
-bus for two clocks, so admission has twice the bus rate. The terms of the
+read DBI (section 3.6). One burst enters the queues per clock and holds the
+data bus for two clocks, so admission has twice the bus rate. The terms of the
 real-time bound that the scheduler adds are the age holder's service of
 section 5.2 and the write turn of section 5.3. The README derives the whole
 bound from the reset timings.

@@ -10,8 +10,31 @@ it: operations that meet on the same state, full queues, errors and resets in
 mid-operation, and its timing and latency budgets. Every later change of the
 architecture was reviewed in the same way. Each finding below was shown with
 a failing case, and the last column names the test or run of this project
-that exercises the case. Unit bench cases are named as ``make unit-<unit>``
-prints them.
+that exercises the case. The make targets that run the named tests and cases
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Named in the tables
+     - Make target
+   * - unit bench case, named as the bench prints it
+     - ``make unit-<unit>``
+   * - ``target1``, ``target2``, ``target2_rmw``, ``target3``, ``r1``,
+       ``r2``, ``r10``, ``r11``, ``partial_race``, ``refresh_drain``,
+       ``ref_idle_rank``
+     - ``make test-sys``
+   * - ``reg_access``, ``backpressure``, ``spec_reset_write``
+     - ``make test-top``
+   * - ``be_wait``, ``be_wait_order``, ``rt_bank_stream``
+     - ``make test-cfg``
+   * - ``quiesce_sr``, ``quiesce_mrs``
+     - ``make test-cov``
+   * - hazard and pick models
+     - ``make model``
+   * - age proof and its simulation
+     - ``make formal-sched``, ``make formal-sched-sim``
 
 1.1 First review
 ----------------
@@ -192,8 +215,9 @@ A second reading of the plan found the cases below.
 1.3 Review of write parking
 ---------------------------
 
-Parking a same-line write outside the arbiter (architecture section 4.3)
-changed the architecture and was reviewed before its RTL was accepted.
+Parking a same-line write outside the arbiter ("Plasencia-DDRC
+Microarchitecture", section 4.3) changed the architecture and was reviewed
+before its RTL was accepted. The findings are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -240,15 +264,11 @@ changed the architecture and was reviewed before its RTL was accepted.
 1.4 Review of the age limits
 ----------------------------
 
-The expiry rules were changed so that short age limits no longer serialize
-the row changes of a rank. Before the change every bank could hold an age
-reservation at once, and each holder cut the row-hit run of its bank to one
-CAS. One reservation per rank alone still left short limits above the worst
-wait with no limit, and a run of ``MinRun`` CAS alone let a holder wait for
-hits that could not issue. A rank therefore holds at most one age
-reservation, and a holder closes a row only after a short run of row hits
-(architecture section 5.2). The change was reviewed together with the
-pipelined stage 2 it runs on.
+The expiry rules were changed so that short age limits no longer serialize the
+row changes of a rank. A rank holds at most one age reservation, and a holder
+closes a row only after a short run of row hits ("Plasencia-DDRC
+Microarchitecture", section 5.2). The change was reviewed together with the
+pipelined stage 2 it runs on, and the findings are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -328,9 +348,9 @@ pipelined stage 2 it runs on.
 --------------------------------------------------
 
 Finding B5 was fixed by a handover of the bank from a real-time holder to an
-expired entry (architecture section 5.2), and the handovers were then spaced
-to limit their cost to the real-time bound. The failing case and the cases
-that the fix had to settle are listed below.
+expired entry ("Plasencia-DDRC Microarchitecture", section 5.2), and the
+handovers are spaced to limit their cost to the real-time bound. The failing
+case and the cases that the fix had to settle are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -352,8 +372,7 @@ that the fix had to settle are listed below.
        expired entry stays offered while a real-time read holds its bank,
        and takes the bank in the clock of the real-time CAS. The queues take
        turns when both offer the bank.
-     - ``unit-sched`` case "B5 expired entries behind a real-time stream",
-       which failed before the fix
+     - ``unit-sched`` case "B5 expired entries behind a real-time stream"
    * - C2
      - In C1 an expired write of another bank, which cannot issue, holds
        the age reservation of the rank. The expired entries of bank 1 cannot
@@ -388,19 +407,18 @@ that the fix had to settle are listed below.
        need a merge and two direction turns. The real-time bound of the
        README counts no such wait.
      - high
-     - The bound adds the service of one age holder, once since C6 was fixed
-       (architecture section 5.2).
+     - The bound adds the service of one age holder, once because of the
+       fix of C6 ("Plasencia-DDRC Microarchitecture", section 5.2).
      - ``target2``, ``target2_rmw``
    * - C6
      - With C5 fixed, a handover can follow every real-time reservation, so
        every line of a real-time read's window can wait for an age holder.
        The bound grows by 346 tCK per line, to about 1,273 controller clocks
-       at ``RT_MAX_LINES`` = 4, and ``target2`` measured 445 clocks on seed
-       1 against 299 before the handover.
+       at ``RT_MAX_LINES`` = 4.
      - medium
      - A bank is handed over only at the ``RT_MAX_LINES``-th real-time
        reservation end since its last age grant, so the window meets one
-       age holder in all. ``target2`` then measured 337 clocks on seed 1.
+       age holder in all.
      - ``unit-sched`` cases "B5 expired entries behind a real-time stream"
        and "B5 expired entries behind a sparse real-time stream",
        ``target2``, ``target2_rmw``
@@ -433,20 +451,19 @@ that the fix had to settle are listed below.
        clock, so write mode is never entered, the write queue fills and the
        writers' AW channels stall for as long as the stream lasts.
      - high
-     - After ``cfg.rt_max_lines`` real-time lines since the last such turn,
-       an expired write or a write queue at the high watermark takes one
-       write turn that the real-time read does not end. The real-time bound
-       adds one turn, 155 tCK (architecture section 5.3).
-     - ``unit-sched`` case "Writes behind a real-time stream", which failed
-       before the fix, phase "other bank" of ``rt_bank_stream``
+     - After ``cfg.rt_max_lines`` real-time lines since the last such turn, an
+       expired write or a write queue at the high watermark takes one write
+       turn that the real-time read does not end. The real-time bound adds one
+       turn, 155 tCK ("Plasencia-DDRC Microarchitecture", section 5.3).
+     - ``unit-sched`` case "Writes behind a real-time stream", phase "other
+       bank" of ``rt_bank_stream``
 
 1.6 Age offers of younger entries
 ---------------------------------
 
-The age-bound testbench of the scheduler was given directed traffic to two
-banks after its bound of 120 clocks was found not to hold. The case below
-was found with it and checked against the reservation rules of
-architecture section 5.2.
+The case below was found with directed traffic to two banks in the
+age-bound testbench of the scheduler and checked against the reservation
+rules of "Plasencia-DDRC Microarchitecture", section 5.2.
 
 .. list-table::
    :header-rows: 1
@@ -476,9 +493,9 @@ architecture section 5.2.
 1.7 Read return and idle-rank refresh
 -------------------------------------
 
-Two changes of the plan in the shipped RTL were reviewed from the RTL. The
-plan captured read data in a register at the DFI boundary and drove R from
-it, and issued an early refresh whenever a rank was idle.
+Two changes of the plan were reviewed from the RTL. The plan captured read
+data in a register at the DFI boundary and drove R from it, and issued an
+early refresh whenever a rank was idle. The findings are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -499,7 +516,7 @@ it, and issued an early refresh whenever a rank was idle.
      - No capture register. The beat is steered by a registered head tag in
        its DFI clock into the port's read buffer and, when it is next on R,
        into the port's own R register behind a two-entry R queue, so RVALID
-       still rises in c + 1 (architecture section 3.6).
+       still rises in c + 1 ("Plasencia-DDRC Microarchitecture", section 3.6).
      - ``unit-axi_port`` cases "last beat on R in the clock after its
        arrival" and "random round" with slave backpressure,
        ``backpressure``, ``target1``, assertion ``RStable``
@@ -513,11 +530,11 @@ it, and issued an early refresh whenever a rank was idle.
        the real-time bound.
      - high
      - An early refresh starts only in a clock in which its PREA is legal
-       (architecture section 7). A forced refresh still waits, and holds
-       row commands for tRFC when it follows another REF of its rank.
-     - ``ref_idle_rank`` on both two-rank builds. With the fix undone on a
-       copy of the RTL, each early refresh of rank 1 holds rank 0 for tRFC,
-       and the test fails on a 187-clock wait against its limit of 186
+       ("Plasencia-DDRC Microarchitecture", section 7). A forced refresh still
+       waits, and holds row commands for tRFC when it follows another REF of
+       its rank.
+     - ``ref_idle_rank`` on both two-rank builds. It fails with the fix
+       undone, by one clock against its limit of 186
 
 1.8 Real-time bound
 -------------------
@@ -573,15 +590,15 @@ RTL.
    * - G2
      - An APB write whose setup phase falls in reset ends with PSLVERR, and
        the register block set ``ERR_STATUS.REFUSED_WRITE`` for it, against
-       interface section 11.1.
+       "Plasencia-DDRC Interface Specification", section 11.1.
      - low
      - A transfer set up in reset leaves ``ERR_STATUS`` alone.
      - ``spec_reset_write``
    * - G3
-     - Interface section 7.1 said that a request past its age limit goes
-       ahead of row hits. ``be_wait_order`` saw young row hits of a bank
-       served while an expired write of that bank waited (9 at the reset
-       limits on seed 1).
+     - "Plasencia-DDRC Interface Specification", section 7.1, said that a
+       request past its age limit goes ahead of row hits. ``be_wait_order``
+       saw young row hits of a bank served while an expired write of that
+       bank waited.
      - medium
      - Section 7.1 states the rule the design has: one age reservation per
        rank, oldest first, and at most five row hits of the open row ahead

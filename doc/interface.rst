@@ -190,18 +190,19 @@ inside a line and wraps back to it visits that line twice and reads it from
 the DRAM once. In a narrow read the active byte lanes of each beat carry the
 data, and the other lanes are undefined.
 
-Each port can hold ``BUFFER_LINES`` read lines in flight, where the return
-visit of a WRAP read to its first line takes a buffer line of its own. The
-real-time port (``RT_PORT``) holds at most ``RT_MAX_LINES`` read lines in
-flight, counted from the clock in which the line enters the read queue to the
-last beat of the line on R, and stalls further lines until one completes. The
-return visit of a WRAP read to its first line is not counted again. A WRAP
-read that wraps back into its first line holds that line while it visits the
-next one, so ``RT_MAX_LINES`` is at least 2. A read line of any other port
-enters the read queue only if at least ``RT_RESERVE`` entries stay free after
-it. With the real-time class disabled, or with ``RT_PORT`` naming a port that
-the build does not have, no port is real-time and the reserve applies to every
-read line.
+Each port can hold ``BUFFER_LINES`` read lines in flight. A FIXED read and
+the return visit of a WRAP read to its first line each take a buffer line of
+their own, without a read of the DRAM. The real-time port (``RT_PORT``) holds
+at most ``RT_MAX_LINES`` read lines in flight, counted from the clock in which
+the last burst of the line is written into the read queue to the last beat of
+the line on R, and stalls further lines until one completes. The return visit
+of a WRAP read to its first line is not counted again. A WRAP read that wraps
+back into its first line holds that line while it visits the next one, so
+``RT_MAX_LINES`` is at least 2. A read line of any other port enters the read
+queue only if at least ``RT_RESERVE`` entries stay free after it. With the
+real-time class disabled, or with ``RT_PORT`` naming a port that the build
+does not have, no port is real-time and the reserve applies to every read
+line.
 
 A real-time stream holds writes back only for a bounded time. Once a write
 has passed ``WR_AGE_LIMIT``, or the write queue holds at least ``WQ_HIGH``
@@ -339,9 +340,6 @@ self-refresh request stops admission, lets every queued request complete and
 then enters self-refresh. New requests are accepted into the port buffers
 while space lasts and are served after exit. Memory contents are kept.
 
-A reset with traffic in flight drops every transaction, as section 4 states.
-After the next init the memory holds no data that software may rely on.
-
 8. Data modes
 =============
 
@@ -349,7 +347,7 @@ DM and write DBI share the DM_n/DBI_n pin and exclude each other. The mode is
 the MR5 image written at init or by a mode-register write (section 10.4):
 bit 10 enables DM, bit 11 write DBI and bit 12 read DBI. The register block
 refuses an MR5 image with both bits 10 and 11 set. ``MODE`` shows the active
-modes.
+modes, which are listed below.
 
 =====================  ===========================  ===========================
 Mode                   Partial burst                DFI mask
@@ -495,8 +493,9 @@ completed first.
 Writing ``MRS_CMD`` with ``GO`` set and an index writes that mode register from
 the image to every rank. Admission stops, the queues and the reads in flight
 drain, the ranks are precharged, the register is written, tMOD passes and
-admission restarts. The image is read when the first MRS is sent, after the
-drain. ``STATUS.MRS_BUSY`` is set meanwhile, and each register is
+admission restarts. The image is read once, in the clock in which the last
+PREA of the drain is on the DFI, so a later image write waits for the next
+``MRS_CMD``. ``STATUS.MRS_BUSY`` is set meanwhile, and each register is
 written to rank 0 and then rank 1 before tMOD. A pending mode-register write
 goes ahead of a self-refresh request, and one requested after the
 self-refresh entry has issued its PREAs waits for the exit. A write of MR5
@@ -686,23 +685,26 @@ write of a limit register          value outside the range of section 11.2
 =================================  ============================================
 
 For RT_RESERVE, WQ_HIGH and WQ_LOW the whole 32-bit value after the byte
-strobes is checked.
+strobes is checked. For the other registers only the bits of the field are
+checked, so a write of 0x42 to RT_MAX_LINES is accepted as 2.
 
 12. Performance
 ===============
 
-The figures below are requirements of the block and are measured by the
-tests named in the README.
+The figures below are requirements of the block. Each is measured at the
+pins by the test named beside it, which ``make test-sys`` runs.
 
-========================================  ====================================
-Figure                                    Requirement
-========================================  ====================================
-AR handshake to ACTIVATE, idle bank       at most 3 clocks
-Last read beat, DFI valid to RVALID       1 clock, 2 with read DBI
-Data bus busy, sequential 64-byte reads   at least 90 percent of clocks, one
-                                          port, map mode 1
-Worst real-time read latency              within the bound that the README
-                                          derives from the programmed timings,
-                                          three other ports saturating,
-                                          refresh on
-========================================  ====================================
+========================================  ========================  ===========
+Figure                                    Requirement               Test
+========================================  ========================  ===========
+AR handshake to ACTIVATE, idle bank       at most 3 clocks          ``target1``
+Last read beat, DFI valid to RVALID       1 clock, 2 with read DBI  ``target1``
+Data bus busy, sequential 64-byte reads   at least 90 percent of    ``target3``
+                                          clocks, one port, map
+                                          mode 1
+Worst real-time read latency              within the bound that     ``target2``
+                                          the README derives from
+                                          the programmed timings,
+                                          three other ports
+                                          saturating, refresh on
+========================================  ========================  ===========

@@ -600,37 +600,37 @@ bursts of CAS commands to different ranks.
 The remaining setup registers are listed below. Those marked static follow the
 static rule of section 11.1, and D is ``QUEUE_DEPTH``.
 
-==========  =============  =======  ==========  ================================
-Offset      Name           Class    Reset       Fields
-==========  =============  =======  ==========  ================================
-0x0C0       REF_POSTPONE   static   8           3:0 refreshes owed before a
-                                                refresh is forced, 1 to 8
-0x0C4       REF_PULLIN     static   8           3:0 refreshes issued ahead at
-                                                most, 0 to 8
-0x0C8       ZQCS_INTERVAL  static   128         7:0 refreshes per ZQCS, where 0
-                                                counts as 1
-0x0D0       DFI_WRLAT      static   9           5:0 tphy_wrlat
-0x0D4       DFI_WRDATA     static   2           3:0 tphy_wrdata
-0x0D8       DFI_RDDATA_EN  static   13          5:0 trddata_en
-0x0DC       ODT_MAP        static   0x09        1:0 write rank 0, 3:2 write
-                                                rank 1, 5:4 read rank 0,
-                                                7:6 read rank 1
-0x0E0       MAP_MODE       static   1           1:0 address map (section 6)
-0x100       WQ_HIGH        dynamic  D - D / 4   5:0 write queue high watermark
-0x104       WQ_LOW         dynamic  D / 4       5:0 write queue low watermark
-0x108       RD_AGE_LIMIT   dynamic  256         11:0 age limit of a queued read
-                                                burst in clocks (section 7.1)
-0x10C       WR_AGE_LIMIT   dynamic  512         11:0 age limit of a queued
-                                                write burst in clocks
-0x110       RT_PORT        dynamic  0x100       1:0 real-time port, 8 real-time
-                                                class enable
-0x114       RT_RESERVE     dynamic  4           5:0 read-queue entries kept
-                                                free for the real-time port
-0x118       RT_MAX_LINES   dynamic  4           5:0 read lines in flight on the
-                                                real-time port, 2 to
-                                                ``BUFFER_LINES``
-0x140 + 4n  MR0 to MR6     dynamic  see below   13:0 mode-register image A13:A0
-==========  =============  =======  ==========  ================================
+==========  =============  =======  =========  ================================
+Offset      Name           Class    Reset      Fields
+==========  =============  =======  =========  ================================
+0x0C0       REF_POSTPONE   static   8          3:0 refreshes owed before a
+                                               refresh is forced, 1 to 8
+0x0C4       REF_PULLIN     static   8          3:0 refreshes issued ahead at
+                                               most, 0 to 8
+0x0C8       ZQCS_INTERVAL  static   128        7:0 refreshes per ZQCS, where 0
+                                               counts as 1
+0x0D0       DFI_WRLAT      static   9          5:0 tphy_wrlat
+0x0D4       DFI_WRDATA     static   2          3:0 tphy_wrdata
+0x0D8       DFI_RDDATA_EN  static   13         5:0 trddata_en
+0x0DC       ODT_MAP        static   0x09       1:0 write rank 0, 3:2 write
+                                               rank 1, 5:4 read rank 0,
+                                               7:6 read rank 1
+0x0E0       MAP_MODE       static   1          1:0 address map (section 6)
+0x100       WQ_HIGH        dynamic  D - D / 4  5:0 write queue high watermark
+0x104       WQ_LOW         dynamic  D / 4      5:0 write queue low watermark
+0x108       RD_AGE_LIMIT   dynamic  256        11:0 age limit of a queued read
+                                               burst in clocks (section 7.1)
+0x10C       WR_AGE_LIMIT   dynamic  512        11:0 age limit of a queued
+                                               write burst in clocks
+0x110       RT_PORT        dynamic  0x100      1:0 real-time port, 8 real-time
+                                               class enable
+0x114       RT_RESERVE     dynamic  4          5:0 read-queue entries kept
+                                               free for the real-time port
+0x118       RT_MAX_LINES   dynamic  4          5:0 read lines in flight on the
+                                               real-time port, 2 to
+                                               ``BUFFER_LINES``
+0x140 + 4n  MR0 to MR6     dynamic  see below  13:0 mode-register image A13:A0
+==========  =============  =======  =========  ================================
 
 The mode-register image resets to the values of the mode-register section of
 "Notes on the Xilinx DDR4 memory controller": MR0 0x0730 (BL8, CL 15, WR 16,

@@ -2032,6 +2032,133 @@ task automatic test_rt_offer_skips_held_bank();
   end_test("C3 real-time offer skips a held bank");
 endtask
 
+// -----------------------------------------------------------------------------
+// Reserved expired write and the write turn against a real-time stream
+// -----------------------------------------------------------------------------
+
+// RT_MAX_LINES real-time lines of bank Y fill the count of real-time CAS.
+// A real-time read T then needs a PRE in bank X, which is refused, so T holds
+// X and stays eligible. Write Wx to another row of X expires behind that
+// reservation. Write Wz to bank Z is made urgent by a read of its line but is
+// still inside its age limit. Wx may not use its bank, so it may not start
+// the write turn against the stream, and the mode stays read until Wz
+// expires.
+task automatic test_reserved_write_turn();
+  localparam int unsigned WriteLimit = 160;
+
+  // Expiry, offer, grant and the registered direction inputs
+  localparam longint Settle = 6;
+  dram_addr_t held;
+  dram_addr_t other;
+  int         held_bank;
+  int         ids_y     [$];
+  int         id_t;
+  int         id_x;
+  int         id_z;
+  int         id_d;
+  longint     t_first;
+  longint     t_last;
+  longint     t_break;
+  begin_test("Reserved expired write starts no real-time write turn");
+  reset_all();
+  cfg_req.rd_age_limit = 12'd4095;
+  cfg_req.wr_age_limit = 12'(WriteLimit);
+  held                 = make_addr(0, 0, 1, 2, 0);
+  held_bank            = bank_of(held);
+  open_row(make_addr(0, 0, 1, 1, 0));
+
+  // Full count of real-time CAS
+  for (int i = 0; i < RtMaxLines << BurstBits; i++) begin
+    ids_y.push_back(push_request(1'b0, 1'b1, 1'b0, make_addr(0, 1, 0, 5, i)));
+  end
+  foreach (ids_y[i]) wait_issue(ids_y[i], 200, "real-time read of bank Y");
+
+  // Reservation of X by T, then Wx behind it
+  force_off_now_pre[held_bank] = 1'b1;
+  id_t                         = push_request(1'b0, 1'b1, 1'b0, held);
+  wait_queued(id_t, 40, "real-time read T");
+  clocks(ReserveSettle);
+  held.row = 3;
+  id_x     = push_request(1'b1, 1'b0, 1'b0, held);
+  wait_queued(id_x, 40, "write Wx");
+  clocks(WriteLimit / 2);
+  other = make_addr(0, 1, 2, 7, 3 << BurstBits);
+  id_z  = push_request(1'b1, 1'b0, 1'b0, other);
+  id_d  = push_request(1'b0, 1'b0, 1'b0, other);
+  wait_queued(id_d, 40, "read of the Wz line");
+
+  t_first = ents[id_x].t_enq + WriteLimit + Settle;
+  t_last  = ents[id_z].t_enq + WriteLimit - 2;
+  while (cyc < t_last) clocks(1);
+  t_break                      = mode_break(t_first, t_last, 1'b0);
+  force_off_now_pre[held_bank] = 1'b0;
+  $display("  Wx queued in clock %0d, Wz in %0d, mode checked from %0d to %0d", ents[id_x].t_enq,
+           ents[id_z].t_enq, t_first, t_last);
+  if (t_break >= 0) fail($sformatf("write mode in clock %0d while Wx cannot use X", t_break));
+  if (issue_time(id_z) >= 0 && issue_time(id_z) <= t_last) begin
+    fail($sformatf("WRITE of Wz in clock %0d, before its age limit", issue_time(id_z)));
+  end
+
+  wait_issue(id_t, PrepareBound, "real-time read T");
+  wait_issue(id_x, DirectedBound, "write Wx");
+  wait_issue(id_z, DirectedBound, "write Wz");
+  wait_issue(id_d, DirectedBound, "read of the Wz line");
+  drain(500, "reserved write turn");
+  end_test("Reserved expired write starts no real-time write turn");
+endtask
+
+// -----------------------------------------------------------------------------
+// Reserved expired read and a write turn held by an age holder
+// -----------------------------------------------------------------------------
+
+// Write Wh expires with its WRITE refused and holds bank X. Read E of another
+// row of X expires behind that reservation, and no other request is queued.
+// E may not use its bank, so it claims no read turn, and Wh holds write mode
+// across two turn lengths until its WRITE is allowed.
+task automatic test_reserved_read_turn();
+  localparam int unsigned WriteLimit = 8;
+  localparam int unsigned ReadLimit = 8;
+
+  // Expiry, grant and the registered direction inputs
+  localparam longint Settle = 6;
+  dram_addr_t line;
+  int         bank;
+  int         id_h;
+  int         id_e;
+  longint     t_first;
+  longint     t_release;
+  longint     t_break;
+  begin_test("Reserved expired read ends no write turn");
+  reset_all();
+  cfg_req.rd_age_limit = 12'(ReadLimit);
+  cfg_req.wr_age_limit = 12'(WriteLimit);
+  line                 = make_addr(0, 1, 3, 2, 5 << BurstBits);
+  bank                 = bank_of(line);
+  force_off_wr[bank]   = 1'b1;
+  id_h                 = push_request(1'b1, 1'b0, 1'b0, line);
+  wait_queued(id_h, 40, "write Wh");
+  clocks(WriteLimit + ReserveSettle + Settle);
+  line.row = 4;
+  id_e     = push_request(1'b0, 1'b0, 1'b0, line);
+  wait_queued(id_e, 40, "read E");
+
+  t_first = ents[id_e].t_enq + ReadLimit + Settle;
+  clocks(ReadLimit + Settle + HoldClocks);
+  t_release          = cyc;
+  force_off_wr[bank] = 1'b0;
+  if (issue_time(id_h) >= 0 || issue_time(id_e) >= 0) fail("Wh or E issued with the WRITE refused");
+  t_break = mode_break(t_first, t_release, 1'b1);
+  $display("  E queued in clock %0d, mode checked from %0d to %0d", ents[id_e].t_enq, t_first,
+           t_release);
+  if (t_break >= 0) fail($sformatf("read mode in clock %0d while E cannot use X", t_break));
+
+  wait_issue(id_h, PrepareBound, "write Wh");
+  wait_issue(id_e, DirectedBound, "read E");
+  if (issue_time(id_e) >= 0 && issue_time(id_e) < issue_time(id_h)) fail("E before the holder");
+  drain(500, "reserved read turn");
+  end_test("Reserved expired read ends no write turn");
+endtask
+
 // =============================================================================
 // Run
 // =============================================================================
@@ -2070,6 +2197,8 @@ initial begin
   test_rt_without_bank();
   test_one_age_per_rank();
   test_rt_offer_skips_held_bank();
+  test_reserved_write_turn();
+  test_reserved_read_turn();
   $display("sched: %0d passed, %0d failed", passed, failed);
   if (failed != 0) $fatal(1, "sched: failures");
   $finish;

@@ -62,7 +62,7 @@ scoreboard, the models or an assertion, and every transaction completed. A
 watchdog fails the test when no AXI handshake happens for 20,000 clocks while
 transactions are pending, or when the test runs past 2,000,000 clocks.
 ``dv/tests/run_top.sh`` also fails a run that exits with an error or runs
-longer than ``TB_TIMEOUT`` (900 s).
+longer than ``TB_TIMEOUT`` (1,800 s).
 
 2.2 Reference model
 -------------------

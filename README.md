@@ -237,8 +237,10 @@ listed below with its reason.
   "Plasencia-DDRC Interface Specification", section 7.1, lets five pass once
   the write holds the bank.
 - The five-hit limit of that section is not visible at the pins, so only
-  `make unit-sched` checks it, and it assumes a tCCD_L of at least 5 tCK,
-  although `T_CCD_L` accepts smaller values.
+  `make unit-sched` checks it, with the bench's tCCD_L of 3 clocks. It rests
+  on a bank taking at most one command in three clocks, not on tCCD_L, and a
+  run by hand of that case with tCCD_L cut to one clock also gave five hits,
+  but no target runs it so.
 - Under the traffic of `target2`, best-effort waits reach 2,437 clocks for
   reads and 4,150 for writes (`be_wait`), mostly in the port buffers, where no
   age counts, and the check that the shortest age limits do no worse than the
@@ -270,9 +272,12 @@ listed below with its reason.
   maintenance window of the real-time bound (design review F1).
 - `ref_idle_rank` fails the undone fix of design review E2 by one clock
   (187 against 186), so a hold a little shorter than tRFC would pass it.
-- On `dq16_r2_p1`, rank 0 waits up to 119 clocks for a row command with no
-  refresh of its own, against 40 on `dq32_x8_r2`. The cause has not been
-  analysed, and the specification sets no bound on such waits.
+- A write turn that the high watermark starts against the real-time stream
+  counts writes that the bank reservation blocks, so it can idle until
+  `TurnClocks` (64 clocks) ends. On `dq16_r2_p1`, whose one port is the
+  real-time port, rank 0 then waits up to 119 clocks for a row command. No
+  rule of the specification is broken and the real-time bound counts one such
+  turn, but the scheduler is laid out and has not been changed for it.
 - The protocol models leave out an endless stream that starves a parked write,
   a handover past the rank limit and a count shared by two banks, and their
   row-hit runs are one CAS long ("Plasencia-DDRC Protocol Models", sections 2.4
@@ -283,9 +288,6 @@ listed below with its reason.
 - The replay of `KILL_STALE` covers only the stage-1 candidate path, because
   its drop of the ACT-only candidate cannot be reached while `SKIP_TOUCHED` is
   set (Protocol Models, section 4.2).
-- Dropping the reservation mask from the expired-eligible flag of
-  `pdc_sched_queue` passes the whole scheduler bench. It may be equivalent,
-  because the write hold already masks that flag, but this is not proved.
 - An expired read that claims a turn after a long read period can set write
   mode for one clock while the grant flags lag, and a dependent read written
   beside the only queued write can end write mode for one clock. No rule is
@@ -320,6 +322,12 @@ listed below with its reason.
 - Testbench binaries are rebuilt by timestamp, so an RTL edit made during a
   build can leave a stale binary in a working tree. A fresh clone is not
   affected.
+- Yosys's slang front end reads uninitialized memory (valgrind) in nested
+  `if` statements of `pdc_maint` and `pdc_axi_port`. A read of that kind in
+  the age harness once ended in a Yosys crash in `make formal-sched`, and the
+  harness has been written to read clean. The RTL has not been changed for it,
+  because no crash or netlist fault has been seen from it, and the
+  `make gate` netlist passes.
 - Verilator is two-state, so the checks of the device model for unknown
   command, address and data bits cannot fire. The gate-level run checks the
   control outputs for X.

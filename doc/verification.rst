@@ -415,8 +415,11 @@ Target             Checks
 ``unit-sched``     the cases that the design review names for R3 to R7, R9, S1
                    to S5, B1 to B4, C1, C2, C4 and C6 to C9, and "Bank-group
                    stream at tCCD_S", "Write mode at the high watermark",
-                   "Random traffic, DM on" and "Row hits ahead of an age
-                   holder" (at most five). Every case runs against the bench's
+                   "Random traffic, DM on", "Row hits ahead of an age
+                   holder" (at most five), and the two cases in which an
+                   expired entry behind a reservation must neither start a
+                   real-time write turn nor end a write turn. Every case runs
+                   against the bench's
                    bank and timing model, with ``queues_empty_o`` checked in
                    every clock
 ``unit-timing``    every answer for this clock and the next against a shadow

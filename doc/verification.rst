@@ -419,9 +419,8 @@ Target             Checks
                    holder" (at most five), and the two cases in which an
                    expired entry behind a reservation must neither start a
                    real-time write turn nor end a write turn. Every case runs
-                   against the bench's
-                   bank and timing model, with ``queues_empty_o`` checked in
-                   every clock
+                   against the bench's bank and timing model, with
+                   ``queues_empty_o`` checked in every clock
 ``unit-timing``    every answer for this clock and the next against a shadow
                    model at the reset timings, the largest field values and
                    small random sets, tCCD_S streams and read DBI changes, with

@@ -46,14 +46,25 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) \
 # One binary per build
 # -----------------------------------------------------------------------------
 
-.PRECIOUS: $(BUILD_DIR)/tb_%/Vtb_top
-tb-build-%: $(BUILD_DIR)/tb_%/Vtb_top ;
+# A binary is rebuilt whenever the hash of its flags, source names and
+# contents differs from the one kept beside it. The hash is taken before and
+# after Verilator runs and kept only when both agree, so a source edited
+# during a build is caught by the next one. The C object is removed before a
+# rebuild, because the make that Verilator calls keeps it by timestamp.
+TB_HASHED  = $(sort $(TB_SOURCES) $(TB_C_SOURCES) $(TB_RTL_DEPS) $(filter %.f,$(PARAMS_$*)))
+TB_HASH    = { echo '$(TB_VFLAGS) $(PARAMS_$*)'; sha1sum $(TB_HASHED); } | sha1sum
+TB_OBJECTS = $(notdir $(TB_C_SOURCES:.c=.o))
 
-$(BUILD_DIR)/tb_%/Vtb_top: $(TB_SOURCES) $(TB_C_SOURCES) $(TB_RTL_DEPS)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(TB_VFLAGS) -Mdir $(@D) $(PARAMS_$*) \
-	  -f rtl/pdc.f $(TB_SOURCES) $(TB_C_SOURCES) > $(@D)/build.log 2>&1 \
-	  || { tail -n 40 $(@D)/build.log; exit 1; }
+tb-build-%:
+	@dir=$(BUILD_DIR)/tb_$*; mkdir -p $$dir; \
+	 before=$$($(TB_HASH)); \
+	 if [ -x $$dir/Vtb_top ] && [ "$$before" = "$$(cat $$dir/sources.sha1 2>/dev/null)" ]; then exit 0; fi; \
+	 rm -f $$dir/sources.sha1 $(addprefix $$dir/,$(TB_OBJECTS)); \
+	 echo "verilator: tb_top of build $*"; \
+	 $(VERILATOR) $(TB_VFLAGS) -Mdir $$dir $(PARAMS_$*) -f rtl/pdc.f $(TB_SOURCES) $(TB_C_SOURCES) \
+	   > $$dir/build.log 2>&1 || { tail -n 40 $$dir/build.log; rm -f $$dir/Vtb_top; exit 1; }; \
+	 after=$$($(TB_HASH)); \
+	 if [ "$$before" = "$$after" ]; then echo "$$before" > $$dir/sources.sha1; fi
 
 # -----------------------------------------------------------------------------
 # Test lists: build, test and seed per line

@@ -24,8 +24,12 @@ unit-csr-names:
 	done; \
 	if [ -n "$$missing" ]; then echo "csr: header names the bench does not check:$$missing"; exit 1; fi
 
+# Verilator records each HDL source as it reads it, so it sees an edit made
+# during a build. The DPI object is removed first, because the make that
+# Verilator calls would keep it by timestamp.
 unit-csr-%: unit-csr-names
 	@mkdir -p $(BUILD_DIR)/unit/csr/$*
+	@rm -f $(BUILD_DIR)/unit/csr/$*/pdc_regs_dpi.o
 	$(VERILATOR) --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal \
 	  +define+PDC_ASSERT_ON -f dv/unit/csr/tb.f --top-module tb_pdc_csr $(CSR_PARAMS_$*) \
 	  -CFLAGS -I$(PDC_ROOT)/sw $(UNIT_CXX_UNOPTIMIZED) \

@@ -7,11 +7,12 @@ BUILD_DIR       ?= $(PDC_ROOT)/build
 JOBS            ?= $(shell nproc)
 
 # Shipped builds: name and parameter overrides
-BUILDS          := default dq32_x8_r2 dq16_r2_p1 dq16_x8_d24
+BUILDS          := default dq32_x8_r2 dq16_r2_p1 dq16_x8_d24 dq16_id1_b4
 PARAMS_default     := -f rtl/builds/default.f
 PARAMS_dq32_x8_r2  := -f rtl/builds/dq32_x8_r2.f
 PARAMS_dq16_r2_p1  := -f rtl/builds/dq16_r2_p1.f
 PARAMS_dq16_x8_d24 := -f rtl/builds/dq16_x8_d24.f
+PARAMS_dq16_id1_b4 := -f rtl/builds/dq16_id1_b4.f
 
 VERILATOR       ?= verilator
 SLANG           ?= slang
@@ -42,10 +43,13 @@ all: lint test elab
 SLANG_WAIVERS := -Wno-unused-but-set-variable -Wno-empty-output-connection \
                  -Wno-case-enum-explicit -Wno-unused-port
 
+# Verilator waivers that only one build's parameters call for sit beside its
+# file list, as rtl/builds/<build>.vlt
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
-	$(VERILATOR) --lint-only -Wall -f rtl/pdc.f rtl/lint.vlt --top-module pdc_top $(PARAMS_$*)
+	$(VERILATOR) --lint-only -Wall -f rtl/pdc.f rtl/lint.vlt $(wildcard rtl/builds/$*.vlt) \
+	  --top-module pdc_top $(PARAMS_$*)
 	$(SLANG) -f rtl/pdc.f --top pdc_top -Weverything $(SLANG_WAIVERS) --error-limit 0 \
 	  -Werror $(PARAMS_$*) -q
 

@@ -53,8 +53,11 @@ package pdc_tb_env_pkg;
       this.scoreboard = scoreboard;
     endfunction
 
+    // Directed tests draw IDs 0 to 3, so an ID is folded onto the build's
+    // width to keep the scoreboard on the ID that the port sees
     function void send(pdc_tb_txn txn);
       txn.port = port;
+      txn.id   = txn.id % (1 << build.id_width);
       if (txn.write) begin
         aw_queue.push_back(txn);
         w_queue.push_back(txn);

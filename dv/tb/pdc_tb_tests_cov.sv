@@ -396,6 +396,8 @@ package pdc_tb_cov_tests_pkg;
     localparam bit [31:0] StatusWriteMode = 32'h8;
     localparam bit [31:0] StatusWritesQueued = 32'h00FF_0000;
     localparam int unsigned DrainLimit = 10000;
+    localparam int unsigned ReadModeLimit = 4000;
+    localparam int unsigned FillLimit = 2000;
 
     int unsigned read_port;
     int unsigned write_port;
@@ -448,15 +450,11 @@ package pdc_tb_cov_tests_pkg;
     endtask
 
     task wait_read_mode(string step);
-      bit              [31:0] status;
-      longint unsigned        started = cycle;
-      do begin
-        env.reg_read("STATUS", status);
-        if (cycle - started > 4000) begin
-          tb_error($sformatf("%s: WRITE_MODE still set after 4000 clocks", step));
-          return;
-        end
-      end while (status & StatusWriteMode);
+      bit [31:0] status;
+      bit        reached;
+      poll_register("STATUS", StatusWriteMode, 0, cycle + ReadModeLimit, $sformatf(
+                    "%s: WRITE_MODE still set after %0d clocks", step, ReadModeLimit), status,
+                    reached);
     endtask
 
     function int unsigned writes_since(int unsigned first);
@@ -587,10 +585,14 @@ package pdc_tb_cov_tests_pkg;
       start_traffic(1 << read_port, 16);
 
       started = cycle;
-      do begin
+      forever begin
         env.reg_read("STATUS", status);
-        if (cycle - started > 2000) tb_error("no read queued 2000 clocks after the stream started");
-      end while (status[15:8] < 4 && cycle - started <= 2000);
+        if (status[15:8] >= 4) break;
+        if (cycle - started > FillLimit) begin
+          tb_error($sformatf("no read queued %0d clocks after the stream started", FillLimit));
+          break;
+        end
+      end
 
       watermark_step();
       expiry_step();

@@ -52,18 +52,19 @@ Specification" and the design in "Plasencia-DDRC Microarchitecture", both in
 2. Builds
 ---------
 
-The first four builds below are shipped and run in CI. Together they cover
-every DQ width, device width, rank count and port count, and queue depths of 8,
-16, 24 and 32. The `layout` build is the reduced build of `make pnr` and
-`make gate`.
+The first five builds below are shipped and run in CI. Together they cover
+every DQ width, device width, rank count and port count, queue depths of 8,
+16, 24 and 32, and the smallest ID width, buffer depth and merge slot count.
+The `layout` build is the reduced build of `make pnr` and `make gate`.
 
-| Build         | DQ  | Device | Ranks | Queue depth | Ports |
-|---------------|-----|--------|-------|-------------|-------|
-| `default`     | 64  | x16    | 1     | 32          | 4     |
-| `dq32_x8_r2`  | 32  | x8     | 2     | 16          | 2     |
-| `dq16_r2_p1`  | 16  | x16    | 2     | 8           | 1     |
-| `dq16_x8_d24` | 16  | x8     | 1     | 24          | 3     |
-| `layout`      | 16  | x16    | 1     | 8           | 2     |
+| Build         | DQ  | Device | Ranks | Queue depth | Ports | ID width | Buffer lines | Merge slots |
+|---------------|-----|--------|-------|-------------|-------|----------|--------------|-------------|
+| `default`     | 64  | x16    | 1     | 32          | 4     | 4        | 32           | 4           |
+| `dq32_x8_r2`  | 32  | x8     | 2     | 16          | 2     | 4        | 32           | 4           |
+| `dq16_r2_p1`  | 16  | x16    | 2     | 8           | 1     | 4        | 32           | 4           |
+| `dq16_x8_d24` | 16  | x8     | 1     | 24          | 3     | 4        | 32           | 4           |
+| `dq16_id1_b4` | 16  | x16    | 1     | 8           | 2     | 1        | 4            | 1           |
+| `layout`      | 16  | x16    | 1     | 8           | 2     | 4        | 32           | 4           |
 
 3. Running
 ----------
@@ -207,7 +208,7 @@ below, with slack in ps.
 | `pdc_datapath`    | 5,290        | 701.5      | +670     | +13     | +911     | +19     | 5,500 of 5,500   | 0   |
 | `pdc_timing`      | 9,367        | 1,216.1    | +683     | +13     | +911     | +14     | 9,572 of 9,572   | 0   |
 | `pdc_sched`       | 35,967       | 4,042.7    | +194     | +46     | +692     | +29     | 36,461 of 36,461 | 0   |
-| `pdc_axi_port_rd` | not laid out |            |          |         |          |         |                  |     |
+| `pdc_axi_port_rd` | 26,014       | 3,987.2    | +65      | +72     | +860     | +9      | 26,122 of 26,122 | 0   |
 | `pdc_axi_port_wr` | not laid out |            |          |         |          |         |                  |     |
 
 `pdc_axi_port_rd` and `pdc_axi_port_wr` have not been laid out from their
@@ -313,15 +314,9 @@ listed below with its reason.
 - `.ci/run` takes 67 minutes on two cores, over the half-hour aim but inside
   the 120-minute limit. That figure predates the `phases` task of the age
   proof, which adds about 12 minutes of CPU to the formal step.
-- The shipped builds keep `ID_WIDTH`, `BUFFER_LINES` and `MERGE_SLOTS` at their
-  defaults, so their other values are neither linted nor tested at the top
-  level. Only the datapath bench runs one and two merge slots.
-- In `write_mode` one register poll checks its time-out before the value, and
-  `self_refresh` polls for 15,000 clocks where the other tests poll for
-  20,000, with no reason given.
-- Testbench binaries are rebuilt by timestamp, so an RTL edit made during a
-  build can leave a stale binary in a working tree. A fresh clone is not
-  affected.
+- `ID_WIDTH`, `BUFFER_LINES` and `MERGE_SLOTS` are linted and tested at the
+  top level only at their defaults and at their smallest values
+  (`dq16_id1_b4`, ten tests). Only the datapath bench runs two merge slots.
 - Yosys's slang front end reads uninitialized memory (valgrind) in nested
   `if` statements of `pdc_maint` and `pdc_axi_port`. A read of that kind in
   the age harness once ended in a Yosys crash in `make formal-sched`, and the

@@ -70,12 +70,10 @@ cov-all: cov-builds cov-top cov-units
 
 cov-builds: $(addprefix cov-build-,$(COV_TB_BUILDS))
 
-# Verilator is always called, because a source edited while an earlier build
-# ran leaves a binary that is newer than the edit. Verilator compares its own
-# record of the sources and returns at once when none changed. A failed build
-# removes its binary, so every run of that build fails.
+# The build decides from the source hash kept beside its binary. A failed
+# build removes its binary, so every run of that build fails.
 cov-build-%:
-	@if $(MAKE) --no-print-directory -s -B BUILD_DIR=$(COV_DIR) \
+	@if $(MAKE) --no-print-directory -s BUILD_DIR=$(COV_DIR) \
 	      TB_VFLAGS='$(TB_VFLAGS) $(COV_VFLAGS)' tb-build-$*; then \
 	   echo "PASS  build $*"; \
 	 else \

@@ -39,6 +39,9 @@ package pdc_tb_sys_tests_pkg;
   class pdc_tb_sys_test extends pdc_tb_test;
     localparam int unsigned PollLimit = 20000;
 
+    // Real-time read bound of the README, in clocks, from the reset timings
+    localparam int unsigned RtBound = 1098;
+
     pdc_tb_traffic   traffic;
     bit              traffic_on;
     int unsigned     write_pct       = 50;
@@ -505,7 +508,7 @@ package pdc_tb_sys_tests_pkg;
   // ===========================================================================
 
   class test_target2 extends pdc_tb_sys_test;
-    localparam int unsigned Bound = 1098;
+    localparam int unsigned Bound = RtBound;
 
     bit merge;
 
@@ -997,12 +1000,14 @@ package pdc_tb_sys_tests_pkg;
     localparam int unsigned Rounds = 3;
     localparam int unsigned Periods = 12;
     localparam int unsigned HitMargin = 32;
+    localparam int unsigned SlipClocks = 4;
 
     // Waits of rank 0 for a row command, index 1 for those holding its own
-    // PREA or REF
+    // PREA or REF, index 2 for those without, ended only by row commands
+    // clear of the maintenance commands of rank 1
     bit              watching;
-    longint unsigned worst_wait[2];
-    longint unsigned worst_from[2];
+    longint unsigned worst_wait[3];
+    longint unsigned worst_from[3];
     int unsigned     activates;
 
     function new(pdc_tb_env env);
@@ -1036,8 +1041,9 @@ package pdc_tb_sys_tests_pkg;
     // so a wait with no PREA or REF of rank 0 in it must be shorter than
     // tRFC, at most 186 clocks at reset. A refresh of rank 1 that holds every
     // row command until its PREA is legal holds them for tRFC after its last
-    // REF, which fails here even where rank 0 slips a row command in between
-    // two such holds.
+    // REF. One such hold exceeds the limit by a clock, and the early
+    // refreshes of rank 1 after init follow each other, so index 2 adds up
+    // their holds.
     function longint unsigned other_limit();
       return (setting("T_RFC") + 1) / 2 - 1;
     endfunction
@@ -1057,36 +1063,64 @@ package pdc_tb_sys_tests_pkg;
       return line_txn($urandom_range(99) < write_pct, port, addr, $urandom_range(0, 3));
     endfunction
 
+    function void note_wait(int unsigned index, longint unsigned since, longint unsigned now);
+      if (now > since && now - since > worst_wait[index]) begin
+        worst_wait[index] = now - since;
+        worst_from[index] = since;
+      end
+    endfunction
+
     // A wait runs from an ACT or PRE of rank 0, or from the last clock with
-    // nothing outstanding, to the next ACT or PRE of rank 0
+    // nothing outstanding, to the next ACT or PRE of rank 0. A row command
+    // that rank 0 slips into the handshake gap just after a PREA or REF of
+    // rank 1 does not end a wait of index 2 unless its own refresh is in it,
+    // so holds of rank 1 that follow each other add up there.
     task watch_rows();
       int unsigned     seen = 0;
       longint unsigned since = cycle;
+      longint unsigned clear_since = cycle;
+      longint unsigned other_maintenance = 0;
+      bit              other_seen = 0;
       bit              own = 0;
+      bit              clear_own = 0;
 
       while (watching) begin
         @(negedge env.sys.clk);
         for (; seen < dfi_log.size(); seen++) begin
           dfi_record_t record = dfi_log[seen];
-          if (record.rank != 0) continue;
-          if (record.cmd inside {DfiPrea, DfiRef}) own = 1;
-          if (record.cmd inside {DfiAct, DfiPre}) begin
-            if (record.cycle > since && record.cycle - since > worst_wait[own]) begin
-              worst_wait[own] = record.cycle - since;
-              worst_from[own] = since;
+          if (record.rank != 0) begin
+            if (record.cmd inside {DfiPrea, DfiRef}) begin
+              other_maintenance = record.cycle;
+              other_seen        = 1;
             end
+            continue;
+          end
+          if (record.cmd inside {DfiPrea, DfiRef}) begin
+            own       = 1;
+            clear_own = 1;
+          end
+          if (record.cmd inside {DfiAct, DfiPre}) begin
+            note_wait(own, since, record.cycle);
             since = record.cycle;
             own   = 0;
+            if (clear_own || !other_seen || record.cycle > other_maintenance + SlipClocks) begin
+              if (!clear_own) note_wait(2, clear_since, record.cycle);
+              clear_since = record.cycle;
+              clear_own   = 0;
+            end
             if (record.cmd == DfiAct) activates++;
           end
         end
-        if (env.pending() == 0) since = cycle;
+        if (env.pending() == 0) begin
+          since       = cycle;
+          clear_since = cycle;
+        end
       end
     endtask
 
     virtual task run();
-      longint unsigned limit     [2];
-      string           kind      [2] = '{"with no refresh of rank 0", "with a refresh of rank 0"};
+      longint unsigned limit     [3];
+      string           kind      [3];
       longint          debt;
       longint          ahead;
       int unsigned     refreshes;
@@ -1096,12 +1130,17 @@ package pdc_tb_sys_tests_pkg;
       int unsigned     postpone;
       int unsigned     stray;
 
+      kind[0] = "with no refresh of rank 0";
+      kind[1] = "with a refresh of rank 0";
+      kind[2] = "with no refresh of rank 0, slips after rank 1 maintenance not counted";
+
       // Every round starts from init, so rank 1 pulls in up to its limit again
       env.overrides["T_REFI"] = 1000;
       for (int round = 0; round < Rounds; round++) begin
         start_up(1, 0);
         limit[0] = other_limit();
         limit[1] = own_limit();
+        limit[2] = other_limit();
         pullin   = setting("REF_PULLIN");
         postpone = setting("REF_POSTPONE");
 
@@ -1149,20 +1188,313 @@ package pdc_tb_sys_tests_pkg;
                  activates, refreshes, debt);
         if (activates < Periods * 4) tb_error($sformatf("only %0d ACT to rank 0", activates));
         if (debt > longint'(postpone)) tb_error($sformatf("rank 0 owed %0d refreshes", debt));
-        for (int own = 0; own < 2; own++) begin
+        for (int index = 0; index < 3; index++) begin
           $display(
               "ref_idle_rank: round %0d longest wait of rank 0 for a row command %s %0d clocks from %0d (limit %0d)",
-              round, kind[own], worst_wait[own], worst_from[own], limit[own]);
-          if (worst_wait[own] > limit[own])
+              round, kind[index], worst_wait[index], worst_from[index], limit[index]);
+          if (worst_wait[index] > limit[index])
             tb_error($sformatf(
                      "rank 0 waited %0d clocks from %0d for a row command %s (limit %0d)",
-                     worst_wait[own],
-                     worst_from[own],
-                     kind[own],
-                     limit[own]
+                     worst_wait[index],
+                     worst_from[index],
+                     kind[index],
+                     limit[index]
                      ));
         end
       end
+    endtask
+  endclass
+
+  // F1: a forced refresh falls due in the clock of an ACT to its rank
+  class test_ref_after_act extends pdc_tb_sys_test;
+    localparam int unsigned RefreshPeriod = 2000;
+    localparam int unsigned Sweep = 3;
+    localparam int unsigned Repeats = 8;
+    localparam int unsigned QuietClocks = 8;
+    localparam int unsigned ArToAct = 3;
+    localparam int unsigned TriggerRow = 256;
+
+    longint unsigned done_clock;
+    longint unsigned period;
+    bit              feeding;
+    bit              quiet;
+
+    typedef struct {
+      pdc_tb_txn       txn;
+      longint unsigned addr;
+      int unsigned     rank;
+      int unsigned     bank;
+      longint unsigned due;
+      int              offset;
+    } trigger_t;
+
+    trigger_t triggers[$];
+
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    // Controller clock in which refresh k of every rank falls due
+    function longint unsigned due_clock(int unsigned k);
+      return done_clock + k * period;
+    endfunction
+
+    function string histogram(int unsigned counts[int], int unsigned span);
+      string       text = "";
+      int unsigned other = 0;
+
+      foreach (counts[offset]) begin
+        if (offset < -int'(span) || offset > int'(span)) other += counts[offset];
+      end
+      for (int offset = -int'(span); offset <= int'(span); offset++) begin
+        text = {text, $sformatf(" %0d:%0d", offset, counts.exists(offset) ? counts[offset] : 0)};
+      end
+      return {text, $sformatf(", %0d further out", other)};
+    endfunction
+
+    // STATUS.INIT_DONE is set in the clock before the first AXI ready
+    task watch_init_done();
+      done_clock = 0;
+      fork
+        begin
+          wait (env.sys.rst_n === 1'b0);
+          @(posedge env.sys.rst_n);
+          forever begin
+            @(negedge env.sys.clk);
+            #2ps;
+            if (env.axi[0].vif.arready) break;
+          end
+          done_clock = cycle - 1;
+        end
+      join_none
+    endtask
+
+    // Two banks of the last bank group take the trigger reads in turn, so a
+    // trigger bank has always been closed by a refresh since its last use
+    function bit trigger_bank(int unsigned bank_group, int unsigned bank);
+      return bank_group == bank_groups() - 1 && bank >= 2;
+    endfunction
+
+    function pdc_tb_txn background_read();
+      int unsigned rank;
+      int unsigned bank_group;
+      int unsigned bank;
+      int unsigned row;
+      int unsigned column;
+
+      bank_group = $urandom_range(0, bank_groups() - 1);
+      bank       = $urandom_range(0, 3);
+      if (trigger_bank(bank_group, bank)) bank -= 2;
+      rank   = $urandom_range(0, build.ranks - 1);
+      row    = $urandom_range(0, 7);
+      column = $urandom_range(0, 127);
+      return line_txn(0, 0, compose(rank, bank_group, bank, row, column), $urandom_range(0, 3));
+    endfunction
+
+    // Real-time reads, at most two open, paused only just before a trigger
+    task feed_background();
+      while (feeding) begin
+        if (!quiet && env.axi[0].pending() < 2) env.axi[0].send(background_read());
+        @(negedge env.sys.clk);
+      end
+    endtask
+
+    // Sends txn so that its AR is presented in clock ar_clock
+    task present_at(pdc_tb_txn txn, longint unsigned ar_clock);
+      while (cycle + QuietClocks < ar_clock) @(negedge env.sys.clk);
+      quiet = 1;
+      while (cycle + 1 < ar_clock) @(negedge env.sys.clk);
+      #2ps;
+      env.axi[0].send(txn);
+      while (!txn.addr_accepted) @(negedge env.sys.clk);
+      quiet = 0;
+    endtask
+
+    virtual task run();
+      bit              [31:0] lat_max;
+      bit              [31:0] count;
+      int unsigned            first_tick;
+      int unsigned            trials;
+      int unsigned            ras;
+      int unsigned            hits               [int unsigned];
+      int unsigned            refreshes          [int unsigned];
+      longint unsigned        hit_gap_min = '1;
+      longint unsigned        hit_gap_max = 0;
+      longint unsigned        prea_gap_min = '1;
+      longint unsigned        prea_late_min = '1;
+      int unsigned            last_act_offsets   [int];
+      int unsigned            trigger_offsets    [int];
+
+      env.overrides["T_REFI"]        = RefreshPeriod;
+      env.overrides["REF_POSTPONE"]  = 1;
+      env.overrides["REF_PULLIN"]    = 0;
+      env.overrides["ZQCS_INTERVAL"] = 3;
+      phy_read_at_bound();
+      watch_init_done();
+      start_up(1, 1);
+      if (done_clock == 0) begin
+        tb_error("no AXI ready after init");
+        return;
+      end
+      period = refresh_period / 2;
+      ras    = env.programmed["T_RAS"];
+      tb_info($sformatf(
+              "INIT_DONE set in clock %0d (STATUS polled set between %0d and %0d)",
+              done_clock,
+              init_early,
+              init_late
+              ));
+
+      set_backpressure(0, 0);
+      env.axi[0].max_reads = 4;
+      env.reg_write("STATS_CLEAR", 1);
+      env.scoreboard.clear_stats(0);
+      feeding = 1;
+      quiet   = 0;
+      fork
+        feed_background();
+      join_none
+
+      // One trigger read per refresh, its AR swept around the due clock less
+      // the AR-to-ACT time of an idle bank
+      first_tick = (cycle - done_clock) / period + 2;
+      trials     = build.ranks * (2 * Sweep + 1) * Repeats;
+      for (int trial = 0; trial < trials; trial++) begin
+        trigger_t        trigger;
+        int unsigned     step = trial / build.ranks;
+        int unsigned     group = bank_groups() - 1;
+        longint unsigned ar_clock;
+
+        trigger.rank   = trial % build.ranks;
+        trigger.bank   = 2 + step % 2;
+        trigger.offset = int'(step % (2 * Sweep + 1)) - int'(Sweep);
+        trigger.due    = due_clock(first_tick + trial);
+        trigger.addr   = compose(trigger.rank, group, trigger.bank, TriggerRow + trial, trial % 64);
+        trigger.txn    = line_txn(0, 0, trigger.addr, 0);
+        ar_clock       = longint'(trigger.due) - longint'(ArToAct) + longint'(trigger.offset);
+        triggers.push_back(trigger);
+        present_at(trigger.txn, ar_clock);
+      end
+      wait_clocks(period);
+      feeding = 0;
+      env.drain();
+
+      // Trigger ACT against the due clock
+      foreach (triggers[t]) begin
+        dram_location_t location = map_address(triggers[t].addr);
+        foreach (dfi_log[i]) begin
+          dfi_record_t record = dfi_log[i];
+          if (record.cmd != DfiAct || record.cycle < triggers[t].txn.addr_cycle) continue;
+          if (record.rank == location.rank && record.bank_group == location.bank_group &&
+              record.bank == location.bank && record.address == location.row) begin
+            int offset = int'(longint'(record.cycle) - longint'(triggers[t].due));
+            if (!trigger_offsets.exists(offset)) trigger_offsets[offset] = 0;
+            trigger_offsets[offset]++;
+            break;
+          end
+        end
+      end
+
+      // Per rank: ACT in the due clock, PREA against every open row
+      for (int r = 0; r < build.ranks; r++) begin
+        longint unsigned act_mclk     [16];
+        bit              open         [16];
+        longint unsigned last_act = 0;
+        longint unsigned hit_mclk = 0;
+        int unsigned     done = 0;
+
+        hits[r] = 0;
+        open    = '{default: 0};
+        foreach (dfi_log[i]) begin
+          dfi_record_t     record = dfi_log[i];
+          int unsigned     bank = record.bank_group * 4 + record.bank;
+          longint unsigned due = due_clock(done + 1);
+
+          if (record.rank != r) continue;
+          case (record.cmd)
+            DfiAct: begin
+              open[bank]     = 1;
+              act_mclk[bank] = mclk(record);
+              last_act       = record.cycle;
+              if (record.cycle == due) hit_mclk = mclk(record);
+            end
+            DfiPre:  open[bank] = 0;
+            DfiPrea: begin
+              int offset = int'(longint'(last_act) - longint'(due));
+              if (record.cycle < due)
+                tb_error($sformatf(
+                         "PREA of rank %0d at %0d before refresh %0d falls due at %0d",
+                         r,
+                         record.cycle,
+                         done + 1,
+                         due
+                         ));
+              else if (record.cycle - due < prea_late_min) prea_late_min = record.cycle - due;
+              if (!last_act_offsets.exists(offset)) last_act_offsets[offset] = 0;
+              last_act_offsets[offset]++;
+              for (int b = 0; b < 16; b++) begin
+                longint unsigned gap = mclk(record) - act_mclk[b];
+                if (!open[b]) continue;
+                if (gap < prea_gap_min) prea_gap_min = gap;
+                if (gap < ras)
+                  tb_error($sformatf(
+                           "PREA of rank %0d at %0d is %0d memory clocks after the ACT of bank %0d, tRAS %0d",
+                           r,
+                           record.cycle,
+                           gap,
+                           b,
+                           ras
+                           ));
+              end
+              if (hit_mclk != 0) begin
+                hits[r]++;
+                if (mclk(record) - hit_mclk < hit_gap_min) hit_gap_min = mclk(record) - hit_mclk;
+                if (mclk(record) - hit_mclk > hit_gap_max) hit_gap_max = mclk(record) - hit_mclk;
+              end
+              open     = '{default: 0};
+              hit_mclk = 0;
+            end
+            DfiRef:  done++;
+            default: ;
+          endcase
+        end
+        refreshes[r] = done;
+      end
+
+      // Results
+      $display("ref_after_act: trigger ACT clock less due clock, count per offset%s", histogram(
+               trigger_offsets, Sweep));
+      $display("ref_after_act: last ACT before PREA less due clock, count per offset%s", histogram(
+               last_act_offsets, 2 * Sweep));
+      for (int r = 0; r < build.ranks; r++) begin
+        $display(
+            "ref_after_act: rank %0d %0d refreshes, %0d with an ACT in the clock the refresh fell due",
+            r, refreshes[r], hits[r]);
+        if (hits[r] == 0)
+          tb_error($sformatf("no ACT of rank %0d in the clock a forced refresh fell due", r));
+        if (refreshes[r] < trials)
+          tb_error($sformatf("rank %0d %0d refreshes in %0d trials", r, refreshes[r], trials));
+      end
+      $display(
+          "ref_after_act: PREA %0d to %0d memory clocks after the ACT in the due clock, %0d after any open row (tRAS %0d), %0d tRAS flags of the device model",
+          hit_gap_min, hit_gap_max, prea_gap_min, ras, pdc_ddr4_pkg::model_log().count("tRAS"));
+      $display("ref_after_act: PREA at least %0d clocks after the due clock", prea_late_min);
+
+      env.reg_read("PORT0_RD_LAT_MAX", lat_max);
+      env.reg_read("PORT0_RD_COUNT", count);
+      $display(
+          "ref_after_act: rt_read_latency max %0d clocks (limit %0d), PORT_RD_LAT_MAX %0d, %0d reads",
+          env.scoreboard.stats[0].latency_max, RtBound, lat_max, env.scoreboard.stats[0].count);
+      if (env.scoreboard.stats[0].latency_max > RtBound || lat_max > RtBound)
+        tb_error($sformatf("real-time read latency above the bound of %0d clocks", RtBound));
+      if (lat_max != env.scoreboard.stats[0].latency_max || count != env.scoreboard.stats[0].count)
+        tb_error($sformatf(
+                 "port 0 statistics max %0d count %0d, measured %0d %0d",
+                 lat_max,
+                 count,
+                 env.scoreboard.stats[0].latency_max,
+                 env.scoreboard.stats[0].count
+                 ));
     endtask
   endclass
 
@@ -1699,6 +2031,10 @@ package pdc_tb_sys_tests_pkg;
       end
       "ref_idle_rank": begin
         test_ref_idle_rank t = new(env);
+        return t;
+      end
+      "ref_after_act": begin
+        test_ref_after_act t = new(env);
         return t;
       end
       "zqcs": begin

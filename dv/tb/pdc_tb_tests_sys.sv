@@ -1547,8 +1547,6 @@ package pdc_tb_sys_tests_pkg;
 
   // Self-refresh entry and exit with requests waiting in the port buffers
   class test_self_refresh extends pdc_tb_sys_test;
-    localparam int unsigned StatusLimit = 15000;
-
     function new(pdc_tb_env env);
       super.new(env);
     endfunction
@@ -1588,7 +1586,7 @@ package pdc_tb_sys_tests_pkg;
         dfi_record_t     kept                   [$];
 
         env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
-        wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE", StatusLimit);
+        wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE", PollLimit);
         wait_clocks(10);
 
         // No answers in self-refresh, while new requests are still accepted
@@ -1610,7 +1608,7 @@ package pdc_tb_sys_tests_pkg;
         env.reg_write("REF_PULLIN", env.programmed["REF_PULLIN"]);
 
         env.reg_write("CTRL", ctrl);
-        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", StatusLimit);
+        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", PollLimit);
         exit_seen = cycle;
 
         for (int i = first; i < dfi_log.size(); i++) begin
@@ -1655,7 +1653,7 @@ package pdc_tb_sys_tests_pkg;
         env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
         wait_clocks($urandom_range(0, 40));
         env.reg_write("CTRL", ctrl);
-        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", StatusLimit);
+        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", PollLimit);
         wait_clocks(800);
         for (int i = first; i < dfi_log.size(); i++) begin
           if (dfi_log[i].cmd == DfiSre) entries++;
@@ -1674,9 +1672,9 @@ package pdc_tb_sys_tests_pkg;
 
         env.reg_write("MRS_CMD", pdc_sw_mrs_go() | 6);
         env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
-        wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE", StatusLimit);
+        wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE", PollLimit);
         env.reg_write("CTRL", ctrl);
-        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", StatusLimit);
+        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", PollLimit);
         for (int i = first; i < dfi_log.size(); i++) begin
           if (dfi_log[i].cmd == DfiMrs && mrs_cycle == 0) mrs_cycle = dfi_log[i].cycle;
           if (dfi_log[i].cmd == DfiSre && sre_cycle == 0) sre_cycle = dfi_log[i].cycle;

@@ -23,7 +23,7 @@ are listed below.
      - ``make unit-<unit>``
    * - ``target1``, ``target2``, ``target2_rmw``, ``target3``, ``r1``,
        ``r2``, ``r10``, ``r11``, ``partial_race``, ``refresh_drain``,
-       ``ref_idle_rank``
+       ``ref_idle_rank``, ``ref_after_act``
      - ``make test-sys``
    * - ``reg_access``, ``backpressure``, ``spec_reset_write``
      - ``make test-top``
@@ -533,8 +533,9 @@ early refresh whenever a rank was idle. The findings are listed below.
        ("Plasencia-DDRC Microarchitecture", section 7). A forced refresh still
        waits, and holds row commands for tRFC when it follows another REF of
        its rank.
-     - ``ref_idle_rank`` on both two-rank builds. It fails with the fix
-       undone, by one clock against its limit of 186
+     - ``ref_idle_rank`` on both two-rank builds. With the fix undone, the
+       holds of rank 1 add up to a wait of about 1,770 clocks against its
+       limit of 186
 
 1.8 Real-time bound
 -------------------
@@ -559,8 +560,8 @@ against the timing tracker. The finding below changed one term.
      - low
      - The window counts max(tRAS, CWL + 4 + tWR) before the PREA, and the
        bound is 1098 clocks.
-     - ``target2`` and ``target2_rmw`` against the corrected bound. No test
-       forces a refresh in the clock of an ACT.
+     - ``ref_after_act``, and ``target2`` and ``target2_rmw`` against the
+       corrected bound
 
 1.9 Findings of the tests and proofs
 ------------------------------------

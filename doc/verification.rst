@@ -224,6 +224,16 @@ Test                   Stimulus and check
 ``ref_idle``           refresh cadence when idle
 ``ref_traffic``        refresh cadence under traffic
 ``ref_postpone``       refresh cadence at the postpone limit
+``ref_idle_rank``      design review case E2, rank 1 idle and pulling refreshes
+                       in while rank 0 carries traffic. Rank 0 must not wait
+                       longer than tRFC for a row command without a refresh
+                       of its own, with the holds of back-to-back early
+                       refreshes of rank 1 added up into one wait
+``ref_after_act``      design review case F1, a refresh forced in the clock of
+                       an ACT to its rank, swept over the AR offset of a read
+                       to a closed bank. The case must be hit, every PREA must
+                       come tRAS after the last ACT of its rank, and every
+                       real-time read must meet the bound of the README
 ``zqcs``               ZQCS after every ``ZQCS_INTERVAL`` refreshes of a rank
 ``self_refresh``       self-refresh entry and exit with requests waiting in the
                        ports

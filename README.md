@@ -269,10 +269,6 @@ listed below with its reason.
   section 4.3).
 - The proof of the timing tracker covers one small timing set. Other timing
   values are covered by the unit bench only.
-- No test forces a refresh in the clock of an ACT, the case that sets the
-  maintenance window of the real-time bound (design review F1).
-- `ref_idle_rank` fails the undone fix of design review E2 by one clock
-  (187 against 186), so a hold a little shorter than tRFC would pass it.
 - A write turn that the high watermark starts against the real-time stream
   counts writes that the bank reservation blocks, so it can idle until
   `TurnClocks` (64 clocks) ends. On `dq16_r2_p1`, whose one port is the

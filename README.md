@@ -295,6 +295,11 @@ listed below with its reason.
   nothing, because the CAS carries no row. It costs one lookup.
 - A WRAP read that returns to its first line takes a second read-buffer slot
   for the record of its return visit.
+- The real-time bound of section 4 counts the maintenance window of one rank.
+  On a two-rank build a pending refresh of the other rank also stops row
+  commands, so a second window can fall in one read's wait. No bound is
+  derived for two ranks, and the tests apply 1098 clocks there too (worst
+  502 in `ref_after_act` on `dq32_x8_r2`).
 - Setting `CTRL.REFRESH_EN` while a rank owes more than `REF_POSTPONE`
   refreshes forces refreshes back to back, and each pending PREA holds all row
   commands for tRFC. The real-time bound does not cover this.

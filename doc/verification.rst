@@ -139,8 +139,8 @@ data.
 --------------
 
 Each line of a test list gives the build, the test and the seed, and the
-four lists hold 146 runs. ``dv/tests/top_tests.txt`` (73 runs) holds the
-functional and ``spec_`` tests, ``dv/tests/sys_tests.txt`` (43) the
+four lists hold 161 runs. ``dv/tests/top_tests.txt`` (83 runs) holds the
+functional and ``spec_`` tests, ``dv/tests/sys_tests.txt`` (48) the
 performance targets, the corner cases of the requirements, the maintenance
 tests and the design review cases, ``dv/tests/cfg_tests.txt`` (24) the
 random configurations and the checks beside the targets, and
@@ -310,7 +310,7 @@ named once for the rules they check on their own.
 ============  =================================================================
 Section       Tests
 ============  =================================================================
-2             the four builds of every list
+2             the five CI builds of the lists
 3.1           ``reg_errors``, ``spec_registers``
 3.2           interface assertions
 3.3           interface assertions, ``reg_access``, ``spec_registers``,
@@ -1150,7 +1150,7 @@ results.
    * - Check
      - Result
      - Target
-   * - Top-level runs of the four test lists on the four builds
+   * - Top-level runs of the four test lists on the five builds
      - 147 passed, 0 failed, ``be_wait_order`` failed as listed
      - ``make coverage``
    * - Unit testbenches, every build

@@ -135,9 +135,9 @@ pins of the testbench, on seed 1 of the default build unless stated.
 
 | Figure                                                           | Requirement                            | Measured                                        | Test                |
 |------------------------------------------------------------------|----------------------------------------|-------------------------------------------------|---------------------|
-| AR handshake to ACTIVATE, idle bank                              | at most 3 clocks                       | 3 clocks on all four builds                     | `target1`           |
-| DFI valid of the last read beat to RVALID                        | 1 clock                                | 1 clock on all four builds                      | `target1`           |
-| Same, read DBI on                                                | 2 clocks                               | 2 clocks on all four builds                     | `target1`           |
+| AR handshake to ACTIVATE, idle bank                              | at most 3 clocks                       | 3 clocks on four builds                         | `target1`           |
+| DFI valid of the last read beat to RVALID                        | 1 clock                                | 1 clock on four builds                          | `target1`           |
+| Same, read DBI on                                                | 2 clocks                               | 2 clocks on four builds                         | `target1`           |
 | Real-time worst read latency, three ports saturating, refresh on | at most 1098 clocks                    | 381 (seed 1), 358 (seed 2)                      | `target2`           |
 | Same, DM off with partial writes                                 | at most 1098 clocks                    | 390                                             | `target2_rmw`       |
 | Data bus busy, sequential 64-byte reads, map mode 1              | at least 90 percent                    | 94.3 percent                                    | `target3`           |

@@ -15,6 +15,13 @@ const
   QUEUE:       2;     -- write-queue entries, one more than the rule allows
   FLIGHT:      3;     -- in-flight read tags
 
+  -- With STREAM set the writes go on for ever, each number taken again once
+  -- its write is done, and no data is kept. After its first lookup a write
+  -- may then be passed by the write ahead of it in the write path and by
+  -- one write of every other port parked before it.
+  STREAM:         false;
+  OVERTAKE_LIMIT: PORTS - 1;
+
   -- Protocol switches. The shipped design sets all of them; model.mk clears
   -- one at a time to replay the counterexamples of "Plasencia-DDRC
   -- Protocol Models", section 4.2.
@@ -23,6 +30,7 @@ const
   READ_DEPENDS:     true;   -- a read that meets a queued write waits for it
   RETRY_LOOKS_UP:   true;   -- a released parked write repeats its lookup
   PARK_ORDER:       true;   -- writes of the line go on in park order
+  PARK_ON_YIELD:    true;   -- a held write that gives way parks, not retries
 
 type
   port_t:  0..PORTS-1;
@@ -48,6 +56,7 @@ type
     before:  wmask_t;       -- writes answered before its AW
     looked:  boolean;       -- has entered the lookup stage
     behind:  wmask_t;       -- parked writes at its first lookup
+    passed:  0..OVERTAKE_LIMIT;
   end;
 
   port_rec_t: record
@@ -120,6 +129,19 @@ function writes_lane(w: wid_t; l: lane_t): boolean;
 begin
   if w = 0 then return false; endif;
   return l = 0 | !writes[w].partial;
+end;
+
+-- Lowest write number free for a new AW in a stream run
+function free_wid(): wid_t;
+var found: wid_t;
+begin
+  found := 0;
+  for w: wid_t do
+    if found = 0 & w != 0 & (writes[w].state = W_NONE | writes[w].state = W_DONE) then
+      found := w;
+    endif;
+  end;
+  return found;
 end;
 
 function wq_holds_line(): boolean;
@@ -248,6 +270,15 @@ begin
     error "queue write of a write that is not presented";
   endif;
   for v: wid_t do
+    if STREAM & v != 0 & v != w & writes[v].state = W_PRESENTED & writes[v].looked &
+       writes[v].port != writes[w].port then
+      if writes[v].passed = OVERTAKE_LIMIT then
+        error "write passed more than OVERTAKE_LIMIT times after its first lookup";
+      endif;
+      writes[v].passed := writes[v].passed + 1;
+    endif;
+  end;
+  for v: wid_t do
     if writes[w].behind[v] & writes[v].state = W_PRESENTED then
       error "write passed an older parked write of its line";
     endif;
@@ -273,18 +304,31 @@ ruleset p: port_t do
 
   ruleset partial: boolean do
     rule "AW and W"
-      ports[p].wr_present = 0 & ports[p].buffered < BUFFER & next_wid < WRITES
+      ports[p].wr_present = 0 & ports[p].buffered < BUFFER &
+      (STREAM ? free_wid() != 0 : next_wid < WRITES)
     ==>
+    var w: wid_t;
     begin
-      next_wid := next_wid + 1;
-      writes[next_wid].state := W_PRESENTED;
-      writes[next_wid].port := p;
-      writes[next_wid].partial := partial;
-      writes[next_wid].seq := 0;
-      writes[next_wid].before := answered();
-      writes[next_wid].looked := false;
-      for v: wid_t do writes[next_wid].behind[v] := false; end;
-      ports[p].wr_present := next_wid;
+      if STREAM then
+        -- A number taken again leaves every mask that named its old write
+        w := free_wid();
+        for v: wid_t do
+          writes[v].before[w] := false;
+          writes[v].behind[w] := false;
+        end;
+      else
+        next_wid := next_wid + 1;
+        w := next_wid;
+      endif;
+      writes[w].state := W_PRESENTED;
+      writes[w].port := p;
+      writes[w].partial := partial;
+      writes[w].seq := 0;
+      writes[w].before := answered();
+      writes[w].looked := false;
+      writes[w].passed := 0;
+      for v: wid_t do writes[w].behind[v] := false; end;
+      ports[p].wr_present := w;
       ports[p].buffered := ports[p].buffered + 1;
     end;
   end;
@@ -382,8 +426,10 @@ rule "lookup parks"
 var g: port_t;
 begin
   g := writes[lk_wid].port;
-  ports[g].park := P_PARKED;
-  if PARK_ORDER then join_rank(g); endif;
+  if PARK_ON_YIELD then
+    ports[g].park := P_PARKED;
+    if PARK_ORDER then join_rank(g); endif;
+  endif;
   lk_valid := false;
   undefine lk_wid;
 end;
@@ -448,21 +494,25 @@ ruleset i: qidx_t do
       endif;
     end;
 
-    -- A partial write fills lane 1 from its merge slot
-    mem[0] := w;
+    -- A partial write fills lane 1 from its merge slot. A stream run keeps
+    -- no data.
+    if !STREAM then mem[0] := w; endif;
     if writes[w].partial then
       if merge != M_FILLED | merge_wid != w then error "partial WRITE without its merge data"; endif;
-      mem[1] := merge_data[1];
+      if !STREAM then mem[1] := merge_data[1]; endif;
       merge := M_FREE;
       undefine merge_wid;
       undefine merge_data;
-    else
+    elsif !STREAM then
       mem[1] := w;
     endif;
 
-    mem_seq := mem_seq + 1;
     writes[w].state := W_DONE;
-    writes[w].seq := mem_seq;
+    if !STREAM then
+      mem_seq := mem_seq + 1;
+      writes[w].seq := mem_seq;
+    endif;
+    undefine writes[w].passed;
     ports[writes[w].port].buffered := ports[writes[w].port].buffered - 1;
     for p: port_t do
       if rq[p].valid & rq[p].dep = w then rq[p].dep := 0; endif;
@@ -529,6 +579,7 @@ begin
     undefine writes[w].before;
     writes[w].looked := false;
     for v: wid_t do writes[w].behind[v] := false; end;
+    undefine writes[w].passed;
   end;
   next_wid := 0;
   lk_valid := false;
@@ -573,6 +624,8 @@ invariant "a parked write is presented and in neither stage"
   end;
 
 liveness "every transaction completes"
-  next_wid = WRITES &
-  (forall w: wid_t do w = 0 | writes[w].state = W_DONE end) &
+  (STREAM | next_wid = WRITES) &
+  (forall w: wid_t do
+     w = 0 | writes[w].state = W_DONE | (STREAM & writes[w].state = W_NONE)
+   end) &
   (forall p: port_t do ports[p].rd = R_IDLE & ports[p].rd_left = 0 end);

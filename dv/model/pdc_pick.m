@@ -16,10 +16,35 @@ const
   WQ_HIGH:     2;     -- write watermarks
   WQ_LOW:      1;
   RT_MAX_LINES: 2;    -- real-time reservation ends of a bank per handover
+  MIN_RUN:     1;     -- CAS since the ACT before a row-hit run is over
+
+  -- Cuts. Bank 1 takes at most SIDE_REQUESTS requests, of rows below
+  -- SIDE_ROWS, only as request number SIDE_AT if that is not 0, only writes
+  -- with SIDE_WRITES set and only real-time reads with SIDE_RT set. Bank 0
+  -- takes no write with MAIN_READS set. With MIXED set, bank 0 takes row 0
+  -- and then row 1 and bank 1 one request, so only runs in which two rows of
+  -- one bank meet a request to the other bank are left.
+  SIDE_REQUESTS: REQUESTS;
+  SIDE_ROWS:   ROWS;
+  SIDE_AT:     0;
+  SIDE_WRITES: false;
+  SIDE_RT:     false;
+  MAIN_READS:  false;
+  MIXED:       false;
+
+  -- Covers kept in a run. A run without the reservation end of a bank,
+  -- both banks and five requests drops the last.
+  COVER_SPACING:    RT_MAX_LINES > 1 & !MIXED;
+  COVER_HANDOVER:   !MIXED;
+  COVER_PAST_LIMIT: false;
 
   -- The age bound needs 2 x RT_MAX_LINES + 1 real-time reads and the expired
   -- entry to fail, so smaller runs keep no count
   COUNT_PASSED: REQUESTS >= 2 * RT_MAX_LINES + 2;
+
+  -- Row hits of other entries that may go ahead of an age holder, one more
+  -- than the run because the CAS registered as the run ends still issues
+  HIT_LIMIT:   MIN_RUN + 1;
 
   -- The window of a real-time read opens at its own queue write. Set, it
   -- opens at that of the oldest line of its bank ahead of it instead, which
@@ -39,6 +64,10 @@ const
   RT_WAITS_FOR_AGE: true;   -- a real-time read takes no bank from an age holder
   FREE_TAKE_NO_RT:  true;   -- an expired entry takes a free bank only with no real-time read queued
   SPACED_HANDOVER:  true;   -- a bank is handed over only at every RT_MAX_LINES-th real-time end
+  PAST_RANK_LIMIT:  true;   -- the handover ignores the age reservation of another bank
+  COUNT_PER_BANK:   true;   -- real-time ends are counted per bank
+  FREE_TAKE_CLEARS: true;   -- a free take clears the count as a handover does
+  RUN_COUNTS_CAS:   true;   -- MIN_RUN CAS end a row-hit run, not only RunClocks
 
 type
   bank_t:  0..BANKS-1;
@@ -52,7 +81,9 @@ type
   seen_t:  0..1;
 
   kind_t:  enum { K_NONE, K_READ, K_RT_READ, K_WRITE };
-  event_t: enum { E_NONE, E_READ_AGE, E_WRITE_AGE, E_BOUND };
+  run_t:   0..MIN_RUN - 1;
+  ahead_t: 0..HIT_LIMIT;
+  event_t: enum { E_NONE, E_READ_AGE, E_WRITE_AGE, E_BOUND, E_RUN_0, E_RUN_1 };
 
   entry_t: record
     valid:     boolean;
@@ -169,6 +200,7 @@ var
 
   -- Row-hit runs
   run_done:    array [bank_t] of boolean;
+  run_cas:     array [bank_t] of run_t;
 
   -- Bank summaries
   sum_bank:    sums_t;
@@ -185,6 +217,9 @@ var
   next_id:     id_t;
   done:        array [id_t] of boolean;
   held_for:    array [bank_t] of 0..2;
+  ahead:       array [bank_t] of ahead_t;
+  side_sent:   0..REQUESTS;
+  first_sent:  0..REQUESTS;
   tick:        boolean;     -- toggles once drained, so only a stuck pipeline stutters
 
   -- Facts for the rule guard, functions of the state above
@@ -402,6 +437,15 @@ begin
   endif;
 end;
 
+-- Row hits of other entries ahead of an age holder, counted from its grant
+procedure check_ahead(b: bank_t; id: id_t);
+begin
+  if holder[b].valid & !holder[b].rt & holder_id(b) != id & holder_dep_id(b) != id then
+    if ahead[b] = HIT_LIMIT then error "more than HIT_LIMIT row hits ahead of an age holder"; endif;
+    ahead[b] := ahead[b] + 1;
+  endif;
+end;
+
 -- Bank state at the DRAM, which the bank table reaches one clock later
 function dram_open(b: bank_t): boolean;
 begin
@@ -428,6 +472,7 @@ begin
   endif;
   if write != write_mode then error "CAS from the queue of the other mode"; endif;
   check_reservation(b, c.id, true);
+  check_ahead(b, c.id);
 end;
 
 procedure check_row(pre: boolean; b: bank_t; id: id_t);
@@ -456,13 +501,16 @@ end;
 procedure count_passed(b: bank_t; id: id_t);
 begin
   for s: slot_t do
-    if oldest_expired(false, s) & rq[s].bank = b & rq[s].id != id then
+    -- Hits that go ahead of the entry while it holds the bank are counted
+    -- by the run check instead
+    if oldest_expired(false, s) & rq[s].bank = b & rq[s].id != id &
+       !is_holder(holder[b], false, s) then
       if rq[s].passed = 2 * RT_MAX_LINES then
         error "more than 2 x RT_MAX_LINES real-time reads before an expired read";
       endif;
       rq[s].passed := rq[s].passed + 1;
     endif;
-    if oldest_expired(true, s) & wq[s].bank = b then
+    if oldest_expired(true, s) & wq[s].bank = b & !is_holder(holder[b], true, s) then
       if wq[s].passed = 2 * RT_MAX_LINES then
         error "more than 2 x RT_MAX_LINES real-time reads before an expired write";
       endif;
@@ -607,9 +655,18 @@ rule "clock"
   -- Rows are only compared and banks are symmetric, so the first request
   -- may as well use bank 0 and row 0. A closed bank that no entry names
   -- holds no row either, so a request to it may as well use row 0.
-  (next_id != 0 | (new_bank = 0 & new_row = 0)) &
-  (new_kind = K_NONE | new_row = 0 | !g_row_free[new_bank]) &
+  (next_id != 0 | SIDE_REQUESTS < REQUESTS | (new_bank = 0 & new_row = 0)) &
+  (new_kind = K_NONE | new_row = 0 | !g_row_free[new_bank] | MIXED) &
   (!ONE_BANK | new_bank = 0) &
+  (new_kind = K_NONE |
+   (new_bank = 1 & side_sent < SIDE_REQUESTS & new_row < SIDE_ROWS &
+    (SIDE_AT = 0 | next_id + 1 = SIDE_AT) & (!SIDE_WRITES | new_kind = K_WRITE) &
+    (!SIDE_RT | new_kind = K_RT_READ)) |
+   (new_bank = 0 & (SIDE_AT = 0 | next_id + 1 != SIDE_AT) & (!MAIN_READS | new_kind != K_WRITE))) &
+  -- The cut of MIXED: row 0 and then row 1 of bank 0, and one request to
+  -- bank 1 by the end of the run
+  (!MIXED | new_kind = K_NONE | new_bank = 1 |
+   (new_row = first_sent & (side_sent = 1 | next_id < REQUESTS - 1))) &
   -- Queue room, counting the request in its first clock
   (new_kind = K_NONE | new_kind = K_WRITE | g_rd_room) &
   (new_kind != K_RT_READ | g_rt_room) &
@@ -622,6 +679,8 @@ rule "clock"
   (event != E_READ_AGE | g_rd_young) &
   (event != E_WRITE_AGE | g_wr_young) &
   (event != E_BOUND | (!turn_long & read_claim_q)) &
+  (event != E_RUN_0 | (MIN_RUN > 1 & open[0] & !run_done[0])) &
+  (event != E_RUN_1 | (MIN_RUN > 1 & open[1] & !run_done[1])) &
   (pick = 0 | (cas_ok & pick < g_cas_ties) | (row_ok & pick < g_row_ties))
 ==>
 var cas_valid:  boolean;
@@ -657,6 +716,9 @@ var next_ends:  array [bank_t] of ends_t;
 var next_rt_want: array [bank_t] of boolean;
 var released:   boolean;
 var rt_release: boolean;
+var count_bank: bank_t;
+var any_age:    boolean;
+var any_end:    boolean;
 var handover_now: boolean;
 var rd_follow_ok: boolean;
 var wr_follow_ok: boolean;
@@ -943,8 +1005,11 @@ begin
   -- Handover at the CAS of a real-time holder, past the rank limit
   rt_release := issue_q.cas_valid & !issue_q.cas_write & holder[issue_q.cas_bank].valid &
                 holder[issue_q.cas_bank].rt & holder[issue_q.cas_bank].slot = issue_q.cas_slot;
+  count_bank := 0;
+  if COUNT_PER_BANK & rt_release then count_bank := issue_q.cas_bank; endif;
   handover_now := rt_release &
-                  (!SPACED_HANDOVER | rt_ends[issue_q.cas_bank] + 1 >= RT_MAX_LINES);
+                  (!SPACED_HANDOVER | rt_ends[count_bank] + 1 >= RT_MAX_LINES) &
+                  (PAST_RANK_LIMIT | !age_busy);
   rd_follow_ok := handover_now & rd_exp.valid & rq[rd_exp.slot].bank = issue_q.cas_bank &
                   rd_exp.slot != issue_q.cas_slot;
   wr_follow_ok := handover_now & wr_exp.valid & wq[wr_exp.slot].bank = issue_q.cas_bank;
@@ -1018,7 +1083,7 @@ begin
 
     -- Real-time reservation ends since the last age grant of the bank
     next_ends[b] := rt_ends[b];
-    if age_grant[b] then
+    if age_grant[b] & (FREE_TAKE_CLEARS | rt_end[b]) then
       next_ends[b] := 0;
     elsif rt_end[b] & rt_ends[b] + 1 < RT_MAX_LINES then
       next_ends[b] := rt_ends[b] + 1;
@@ -1039,6 +1104,22 @@ begin
   end;
   if (rd_ready & wr_ready & !age_busy) | (rd_follow_ok & wr_follow_ok) then
     turn_write := !turn_write;
+  endif;
+
+  -- With COUNT_PER_BANK cleared, the count of bank 0 serves both banks
+  if !COUNT_PER_BANK then
+    any_age := false;
+    any_end := false;
+    for b: bank_t do
+      if age_grant[b] & (FREE_TAKE_CLEARS | rt_end[b]) then any_age := true; endif;
+      if rt_end[b] then any_end := true; endif;
+    end;
+    if any_age then
+      next_ends[0] := 0;
+    elsif any_end & rt_ends[0] + 1 < RT_MAX_LINES then
+      next_ends[0] := rt_ends[0] + 1;
+    endif;
+    next_ends[1] := 0;
   endif;
 
   ---------------------------------------------------------------------------
@@ -1086,8 +1167,21 @@ begin
   ---------------------------------------------------------------------------
   -- Tables follow the registered choice
   ---------------------------------------------------------------------------
+  if issue_q.cas_valid & !run_done[issue_q.cas_bank] then
+    if RUN_COUNTS_CAS & run_cas[issue_q.cas_bank] + 1 >= MIN_RUN then
+      run_done[issue_q.cas_bank] := true;
+      run_cas[issue_q.cas_bank] := 0;
+    elsif run_cas[issue_q.cas_bank] + 1 < MIN_RUN then
+      run_cas[issue_q.cas_bank] := run_cas[issue_q.cas_bank] + 1;
+    endif;
+  endif;
+  if event = E_RUN_0 | event = E_RUN_1 then
+    -- RunClocks since the ACT
+    b2 := (event = E_RUN_1) ? 1 : 0;
+    run_done[b2] := true;
+    run_cas[b2] := 0;
+  endif;
   if issue_q.cas_valid then
-    run_done[issue_q.cas_bank] := true;
     if issue_q.cas_write then
       undefine wq[issue_q.cas_slot];
       wq[issue_q.cas_slot].valid := false;
@@ -1112,6 +1206,7 @@ begin
       open_row[issue_q.row_bank] := issue_q.row_row;
       run_done[issue_q.row_bank] := false;
     endif;
+    run_cas[issue_q.row_bank] := 0;
     for s: slot_t do
       if rq[s].valid & rq[s].bank = issue_q.row_bank then
         rq[s].hit := !issue_q.row_pre & rq[s].row = issue_q.row_row;
@@ -1184,6 +1279,9 @@ begin
     elsif held_for[b] < 2 then
       held_for[b] := held_for[b] + 1;
     endif;
+    if granted[b] | !next_holder[b].valid | next_holder[b].rt then
+      ahead[b] := 0;
+    endif;
   end;
   rt_ends := next_ends;
   rt_want := next_rt_want;
@@ -1230,6 +1328,8 @@ begin
   next_new.valid := new_kind != K_NONE;
   if new_kind != K_NONE then
     next_id := next_id + 1;
+    if MIXED & new_bank = 0 then first_sent := first_sent + 1; endif;
+    if SIDE_REQUESTS < REQUESTS & new_bank = 1 then side_sent := side_sent + 1; endif;
     next_new.kind := new_kind;
     next_new.bank := new_bank;
     next_new.row := new_row;
@@ -1274,6 +1374,8 @@ begin
     rt_ends[b] := 0;
     rt_want[b] := false;
     run_done[b] := false;
+    run_cas[b] := 0;
+    ahead[b] := 0;
     sum_bank[b].need_rd := false;
     sum_bank[b].need_wr := false;
     sum_bank[b].hit_rd := false;
@@ -1299,6 +1401,8 @@ begin
   turn_cas := 0;
   turn_long := false;
   next_id := 0;
+  side_sent := 0;
+  first_sent := 0;
   for i: id_t do done[i] := false; end;
   tick := false;
   guard_facts();
@@ -1342,8 +1446,15 @@ begin
 end;
 
 cover "real-time reservation ends without a handover while an expired entry is offered"
-  rt_end_offered(false);
+  !COVER_SPACING | rt_end_offered(false);
 
 cover "real-time reservation ends with a handover"
-  rt_end_offered(true);
+  !COVER_HANDOVER | rt_end_offered(true);
+
+cover "handover while the rank holds an age reservation of the other bank"
+  !COVER_PAST_LIMIT |
+  (rt_end_offered(true) &
+   exists b: bank_t do
+     b != issue_q.cas_bank & holder[b].valid & !holder[b].rt
+   end);
 

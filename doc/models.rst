@@ -10,9 +10,10 @@ Two Murphi models check the ordering rules of the controller. The hazard model
 protocol between the ports, ``pdc_map_arb``, the queues and the DRAM. The pick
 model (``dv/model/pdc_pick.m``) steps the two-stage pick of ``pdc_sched`` one
 controller clock at a time, with every table the pick reads and writes.
-``make model`` runs the hazard model once and the pick model in three
-configurations (section 3.1), each with rumur on two threads, and compiles
-the C that rumur emits with ``-O2 -mcx16``. Fields of idle entries are
+``make model`` runs the hazard model in two configurations (section 2.1) and
+the pick model in eight (section 3.1), each with rumur on one thread, and
+compiles the C that rumur emits with ``-O2 -mcx16``. Every configuration is
+cut to be checked within about two minutes on one core. Fields of idle entries are
 undefined to keep the state space small.
 
 Each rule that a counterexample showed is guarded by a switch at the top of
@@ -44,7 +45,7 @@ is released. Ports are ranked in the order of their first park, every WRITE
 releases the parked ports, and released ports re-enter the lookup first. B is
 sent at the queue write. A read that meets a queued write depends on it. The
 scheduler issues any eligible command in any order, and READ data is
-returned in order. The run sizes are listed below.
+returned in order. The run sizes of ``pdc_hazard`` are listed below.
 
 =============  =====  =========================================================
 Constant       Value  Meaning
@@ -56,6 +57,12 @@ Constant       Value  Meaning
 ``QUEUE``      2      write-queue entries, one more than the rule allows
 ``FLIGHT``     3      in-flight read tags
 =============  =====  =========================================================
+
+The second run, ``pdc_hazard_stream``, sets ``STREAM`` and lets three ports
+write the line for ever. A write number is taken again once its write is
+done, so ``WRITES`` = 3 bounds the writes in flight, not the run. This run
+has no reads and keeps no data, so it checks the write path, parking and
+progress only.
 
 2.2 Checks
 ----------
@@ -79,6 +86,10 @@ Parking             A parked write is presented on its port and is in neither
                     stage.
 Park order          No write is queued while a write of another port that was
                     parked or released at its first lookup is unqueued.
+Overtaking          In ``pdc_hazard_stream``, after its first lookup a write is
+                    passed by at most ``PORTS`` - 1 writes of other ports, the
+                    one ahead of it in the write path and one parked before it
+                    by every other port.
 Progress            From every state, a state with every transaction finished
                     is reachable (rumur ``liveness``).
 ==================  ===========================================================
@@ -110,10 +121,13 @@ leaves out the stop of admission, DM on, and the taking of a filled merge
 slot by a reserved write, which needs two queued lines. With one line, the
 release on a WRITE to the same column of another row is not modelled. The
 scheduler's choice is free, so the direction and bank rules are in the pick
-model. Every run is finite, so the model cannot show a parked write starved
-by an endless stream from other ports, and the park-order check shows only
-the first overtaking. The map_arb unit testbench checks the admission stop
-with a held line and the answer under an endless same-line stream.
+model. The endless stream of ``pdc_hazard_stream`` has at most three writes
+in flight over three ports, because a fourth write number makes the run
+exceed five minutes. Its progress property asks only that an idle state stays
+reachable, which does not rule out starvation, so the overtaking bound is
+what shows that a parked write is answered under an endless stream. The
+map_arb unit testbench checks the admission stop with a held line and the
+answer under an endless same-line stream.
 
 3. Pick pipeline model
 ======================
@@ -125,22 +139,37 @@ The model has one rank with two banks in two bank groups, up to two rows per
 bank, and two read-queue and two write-queue entries. Each row holds one
 line, so a read and a write to one bank and row collide. ``RT_MAX_LINES`` is
 2, the smallest value at which a real-time reservation can end without a
-handover. ``make model`` runs the model in the three configurations below,
+handover. ``make model`` runs the model in the eight configurations below,
 which ``dv/model/model.mk`` makes by editing the constants at the top of the
-model.
+model. Bank 1 is the side bank of the cuts.
 
-=================  ==========  =============  ========
-Run                Banks used  Rows per bank  Requests
-=================  ==========  =============  ========
-``pdc_pick``       2           1              3
-``pdc_pick_rows``  1           2              3
-``pdc_pick_bank``  1           1              6
-=================  ==========  =============  ========
+===================  ==========  =============  ========  ===================================
+Run                  Banks used  Rows per bank  Requests  Cut
+===================  ==========  =============  ========  ===================================
+``pdc_pick``         2           1              3
+``pdc_pick_rows``    1           2              3
+``pdc_pick_bank``    1           1              6
+``pdc_pick_mixed1``  2           2, 1           3         bank 0 takes row 0 and then row 1,
+                                                          bank 1 takes request 1
+``pdc_pick_mixed2``  2           2, 1           3         as above, bank 1 takes request 2
+``pdc_pick_mixed3``  2           2, 1           3         as above, bank 1 takes request 3
+``pdc_pick_limit``   2           1              5         ``RT_MAX_LINES`` = 1, bank 1 takes
+                                                          a write as request 1, bank 0 reads
+``pdc_pick_run``     1           2              3         ``MIN_RUN`` = 2
+===================  ==========  =============  ========  ===================================
 
 ``pdc_pick_bank`` is the smallest run in which 2 x ``RT_MAX_LINES`` + 1
-real-time reads can go before an expired entry. The full configuration, with
-two banks of two rows and three requests, is not part of ``make model``
-(section 3.5).
+real-time reads can go before an expired entry. The three ``pdc_pick_mixed``
+runs together hold every run of the full configuration (two banks of two
+rows, three requests) in which two rows of one bank meet a request to the
+other bank. With three requests only one bank can hold two rows, and the
+banks are symmetric, so that bank is taken as bank 0. ``pdc_pick``,
+``pdc_pick_rows`` and the mixed runs then hold all of the full
+configuration, which is not part of ``make model`` (section 3.5).
+``pdc_pick_limit`` is the smallest run in which a handover past the rank
+limit decides the age bound. An expired write of bank 1 holds the age
+reservation of the rank, and without the handover three real-time reads of
+bank 0 go before an expired read of that bank.
 
 One step is one controller clock. Stage 2 chooses a CAS and a row command
 from the stage-1 registers and the ACT-only candidate and registers them, and
@@ -194,7 +223,11 @@ Grants              A real-time read takes a bank with no holder. An expired
 Handover            At the CAS of a real-time holder that ends the
                     ``RT_MAX_LINES``-th real-time reservation of the bank since
                     its last age grant, the expired entry offered for the bank
-                    takes it over, past the rank limit.
+                    takes it over, past the rank limit. The count is kept per
+                    bank and cleared by every age grant.
+Row-hit runs        A run is over after ``MIN_RUN`` CAS to the bank since its
+                    ACT, or when the environment signals that ``RunClocks``
+                    have passed, which it may do in any clock.
 Reservation gates   Stage 1 sees the holder one clock late. A reserved entry
                     issues no row command, and no CAS once the run is over.
                     The holder and its write may prepare the bank in either
@@ -231,7 +264,10 @@ Age reservations   A rank holds at most one age reservation besides one taken
                    over by a handover.
 Age bound          Once an entry is the oldest expired entry of its queue, at
                    most 2 x ``RT_MAX_LINES`` real-time READs of its bank issue
-                   before it.
+                   before it while it does not hold the bank.
+Row hits ahead     From its grant, at most ``MIN_RUN`` + 1 CAS of other
+                   entries reach the bank of an age holder, the write it
+                   depends on excepted.
 Real-time window   From its queue write until its CAS, a real-time read meets
                    at most one age holder of its bank.
 Direction          A CAS comes from the queue of the current mode.
@@ -248,13 +284,19 @@ age matrix keeps, and any of the equal stage-2 candidates may win, which
 covers every round-robin and bank-group preference. The banks are therefore
 symmetric, so the first request goes to bank 0 and row 0 without loss.
 
-``BURST_LIMIT`` and ``MinRun`` are 1, so a run is over after one CAS since the
-ACT, and ``RunClocks`` is not modelled. Stage 1 reads the run and the bank
-summaries one clock earlier than the RTL, which reads both through per-entry
-copies. Both steer only row commands and the direction.
+``BURST_LIMIT`` is 1. ``MIN_RUN`` is 1 in every run but ``pdc_pick_run``,
+where it is 2, against 4 in the RTL. With ``MIN_RUN`` = 1 a run is over
+after one CAS since the ACT and the ``RunClocks`` signal is not offered.
+The row-hit limit is ``MIN_RUN`` + 1 because the CAS that stage 2 registers
+in the clock in which the run ends still issues, which gives the five hits of
+section 7.1 of the specification at ``MinRun`` = 4. Stage 1 reads the run and
+the bank summaries one clock earlier than the RTL, which reads both through
+per-entry copies. Both steer only row commands and the direction.
 
 The age bound counts every real-time READ of the bank, whether or not it held
-the bank, against each entry that is the oldest expired entry of its queue.
+the bank, against each entry that is the oldest expired entry of its queue,
+except READs that issue while that entry holds the bank. Those are row hits
+ahead of the holder and fall under the row-hit limit.
 It is kept only in runs of at least 2 x ``RT_MAX_LINES`` + 2 requests, and it
 is the rule of section 7.1 of the specification. The real-time window opens
 at the read's own queue write, the window that adds to its latency, as
@@ -272,29 +314,40 @@ The model leaves out merge READs and merge slots, refresh and the rank block,
 a second rank, urgency raised by a held write lookup, ``legal_next`` (stage 1
 treats every command as legal in the next clock), read FIFO back-pressure,
 the write turn against a real-time stream, more than three requests in
-``pdc_pick`` and ``pdc_pick_rows``, and more than six requests in
-``pdc_pick_bank``. In ``pdc_pick_bank`` every read depends on the queued
-write, and writes are queued one at a time.
+``pdc_pick``, ``pdc_pick_rows``, ``pdc_pick_run`` and the mixed runs, more
+than six requests in ``pdc_pick_bank`` and more than five in
+``pdc_pick_limit``. In ``pdc_pick_bank`` every read depends on the queued
+write, and writes are queued one at a time. ``pdc_pick_limit`` sends no
+write to bank 0 and no request to bank 1 but the first.
 
-No run reaches a handover past the rank limit (design review C2) or lines of
-two banks that share a count (C7), and three requests cannot show the phase
-lock of design review D1. The row-hit run is one CAS, where the RTL lets up
-to five row hits go ahead of an age holder, so whether those hits keep within
-2 x ``RT_MAX_LINES`` real-time reads is not checked. The stuttering check
-finds a pipeline that stops, not a cycle of useless commands.
+Lines of two banks that share a count (design review C7) are not reached by
+``make model``. The smallest run that shows them needs five requests over
+two banks, with writes and real-time reads in bank 0 and a real-time read in
+bank 1, and with the count of bank 0 serving both banks
+(``COUNT_PER_BANK`` cleared) it gave no counterexample in 125 s and 450,000
+states on one thread, after which it was stopped. Three requests cannot show
+the phase lock of design review D1. Row-hit runs reach two CAS in
+``pdc_pick_run``, and a run of four, as in the RTL, is not checked. The
+row-hit limit is checked in every run but has not been shown to fail
+(section 4.2). The
+stuttering check finds a pipeline that stops, not a cycle of useless
+commands.
 
 The full configuration is left out of ``make model`` because it runs close
-to five minutes on two threads of a loaded machine. ``pdc_pick`` and
-``pdc_pick_rows`` replace it with 549,038 states against its 1,192,398, and
-leave out every case in which two rows of one bank meet a request to the
-other bank. Examples are a PRE of one bank chosen in stage 2 against a row
-command of the other, a row miss in one bank while the age reservation of
-the rank is held in the other, and a bank summary that shows a row conflict
-while the direction follows the entries of the other bank. The full
-configuration is run by hand with ``make model-pdc_pick
-MODEL_EDIT_pdc_pick=`` and passed once (section 4.1).
+to five minutes, and the three mixed runs hold the part of it that
+``pdc_pick`` and ``pdc_pick_rows`` leave out (section 3.1). Examples of that
+part are a PRE of one bank chosen in stage 2 against a row command of the
+other, a row miss in one bank while the age reservation of the rank is held
+in the other, and a bank summary that shows a row conflict while the
+direction follows the entries of the other bank. The mixed runs have no
+real-time reservation end with a handover, because only two requests reach
+bank 0, so they drop that cover. The full configuration is run by hand with
+``make model-pdc_pick MODEL_EDIT_pdc_pick=`` and passed once before the
+changes of this revision (section 4.1). ``pdc_pick_limit`` without the cut
+to reads in bank 0 took 1,018,414 states and 262 s on one thread, with no
+error and all three covers hit, and is likewise run only by hand.
 
-The verifiers of the three configurations were also compiled with gcov
+The verifiers of the first three configurations were also compiled with gcov
 (``-O1 --coverage``) outside ``make model`` and run to the end. Of the 2,572
 lines and 1,245 branches of the rules, functions and properties that the full
 configuration reached, ``pdc_pick`` and ``pdc_pick_rows`` together reached
@@ -311,54 +364,78 @@ and branches of the verifier, not combinations of states.
 4.1 Results
 -----------
 
-Each run below was made alone with the make target of its row, on two
-threads of a shared eight-core machine under a load average of 8 to 15. The
-time runs from the start to the end of the target and includes 20 to 30 s of
-generating and compiling the verifier. ``make model`` was not run as one
-command.
+The runs below were made by one ``make model`` command on one thread each, on
+a shared eight-core machine under a load average of 5 to 11. The time is the
+search time that the verifier reports, and each run adds 15 to 25 s of
+generating and compiling the verifier. A run with a cover that it drops
+(section 3.1) counts only the covers it keeps.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Target
      - States
      - Rules fired
      - Time
      - Result
    * - ``pdc_hazard``
-     - ``make model-pdc_hazard``
      - 4,376,941
      - 11,268,144
-     - 115 s
+     - 109 s
+     - no error
+   * - ``pdc_hazard_stream``
+     - 374,437
+     - 1,261,704
+     - 9 s
      - no error
    * - ``pdc_pick``
-     - ``make model-pdc_pick``
-     - 369,609
-     - 1,483,988
-     - 79 s
+     - 371,801
+     - 1,490,934
+     - 75 s
      - no error, both covers hit
    * - ``pdc_pick_rows``
-     - ``make model-pdc_pick_rows``
-     - 179,429
-     - 589,089
-     - 60 s
+     - 182,922
+     - 598,183
+     - 44 s
      - no error, both covers hit
    * - ``pdc_pick_bank``
-     - ``make model-pdc_pick_bank``
-     - 510,901
-     - 1,971,401
-     - 114 s
+     - 522,462
+     - 2,017,043
+     - 117 s
      - no error, both covers hit
-   * - full configuration
-     - ``make model-pdc_pick MODEL_EDIT_pdc_pick=``
-     - 1,192,398
-     - 4,612,137
-     - 245 s
+   * - ``pdc_pick_mixed1``
+     - 223,777
+     - 884,912
+     - 67 s
+     - no error, cover hit
+   * - ``pdc_pick_mixed2``
+     - 239,394
+     - 934,160
+     - 72 s
+     - no error, cover hit
+   * - ``pdc_pick_mixed3``
+     - 259,892
+     - 961,816
+     - 65 s
+     - no error, cover hit
+   * - ``pdc_pick_limit``
+     - 180,349
+     - 789,010
+     - 45 s
+     - no error, all three covers hit
+   * - ``pdc_pick_run``
+     - 294,545
+     - 1,197,206
+     - 66 s
      - no error, both covers hit
 
+Two runs are made only by hand. The full configuration passed with 1,192,398
+states and 4,612,137 rules in 245 s on two threads, before the changes of
+this revision. ``pdc_pick_limit`` without the cut to reads in bank 0 passed
+with 1,018,414 states in 262 s on one thread.
+
 Two more runs of the pick model were made once each outside ``make model``,
-with one constant changed. They are listed below, with the time that the
+before the changes of this revision, with one constant changed. They are listed below, with the time that the
 verifier reports for its own search in place of the time of a make target.
 
 =========================  =================  =========  =====  ===============
@@ -385,31 +462,31 @@ property cannot be reached and the verifier reports it as its one error.
 a counterexample, so each row also shows that its run can reach the fault.
 The replays run on one thread, where the search is breadth-first, so every
 counterexample is a shortest one. Its length is given in model steps, which
-are clocks in the pick model. The fifteen replays took 346 s on the shipped
-models, most of it in compiling, and none took more than 33 s of verifier
-time.
+are clocks in the pick model. Every replay of the table below was run by the
+same ``make model`` command as section 4.1.
 
-====================  =================  ================  =====  ====
-Switch                Run                Property broken   Steps  Case
-====================  =================  ================  =====  ====
-``WRITE_HOLD``        ``pdc_hazard``     One write per     8      1
-                                         line
-``IN_SPLIT_COMPARE``  ``pdc_hazard``     One write per     7      2
-                                         line
-``READ_DEPENDS``      ``pdc_hazard``     Read data         8      3
-``RETRY_LOOKS_UP``    ``pdc_hazard``     Park order        13     9
-``PARK_ORDER``        ``pdc_hazard``     Park order        12     10
-``KILL_STALE``        ``pdc_pick``       Bank state        4      4
-``SKIP_TOUCHED``      ``pdc_pick``       Bank state        4      11
-``HIT_FROM_COMMAND``  ``pdc_pick``       Row-hit bits      3      7
-``DEP_MASK_ISSUING``  ``pdc_pick``       Order             6      8
-``ONE_AGE_PER_RANK``  ``pdc_pick``       Age reservations  6      13
-``RT_WAITS_FOR_AGE``  ``pdc_pick``       Ownership         6      14
-``TURN_NEEDS_BANK``   ``pdc_pick_rows``  Progress          7      12
-``RESERVED_WAITS``    ``pdc_pick_rows``  Ownership         8      16
-``FREE_TAKE_NO_RT``   ``pdc_pick_bank``  Real-time window  13     19
-``SPACED_HANDOVER``   ``pdc_pick_bank``  Real-time window  12     18
-====================  =================  ================  =====  ====
+====================  =====================  ==================  =====  =====
+Switch                Run                    Property broken     Steps  Case
+====================  =====================  ==================  =====  =====
+``WRITE_HOLD``        ``pdc_hazard``         One write per line  8      1
+``IN_SPLIT_COMPARE``  ``pdc_hazard``         One write per line  7      2
+``READ_DEPENDS``      ``pdc_hazard``         Read data           8      3
+``RETRY_LOOKS_UP``    ``pdc_hazard``         Park order          13     9
+``PARK_ORDER``        ``pdc_hazard``         Park order          12     10
+``KILL_STALE``        ``pdc_pick``           Bank state          4      4
+``SKIP_TOUCHED``      ``pdc_pick``           Bank state          4      11
+``HIT_FROM_COMMAND``  ``pdc_pick``           Row-hit bits        3      7
+``DEP_MASK_ISSUING``  ``pdc_pick``           Order               6      8
+``ONE_AGE_PER_RANK``  ``pdc_pick``           Age reservations    6      13
+``RT_WAITS_FOR_AGE``  ``pdc_pick``           Ownership           6      14
+``TURN_NEEDS_BANK``   ``pdc_pick_rows``      Progress            7      12
+``RESERVED_WAITS``    ``pdc_pick_rows``      Ownership           8      16
+``FREE_TAKE_NO_RT``   ``pdc_pick_bank``      Real-time window    13     19
+``SPACED_HANDOVER``   ``pdc_pick_bank``      Real-time window    12     18
+``PARK_ON_YIELD``     ``pdc_hazard_stream``  Overtaking          17     20
+``PAST_RANK_LIMIT``   ``pdc_pick_limit``     Age bound           20     21
+``FREE_TAKE_CLEARS``  ``pdc_pick_bank``      Real-time window    16     22
+====================  =====================  ==================  =====  =====
 
 Each counterexample is given below as a command sequence that a testbench can
 replay without a seed, with its switch, the property it breaks and the test
@@ -508,3 +585,30 @@ another bank or row is named.
     take a free bank while a real-time read of it is queued, W4 takes B and
     T3 waits for W1 and W4. ``unit-sched`` "C4 real-time reads before a free
     take".
+20. ``PARK_ON_YIELD`` (hazard stream), overtaking. Ports 0, 1 and 2 each
+    present a write of L. Port 0's write moves to the write stage, and port
+    1's write hits it in the lookup and gives way to port 2. If a write that
+    gives way goes back to its request channel instead of parking, it joins
+    no park order, and ports 0 and 2 are answered on every rewrite while it
+    waits. ``unit-map_arb`` ``test_park_order``.
+21. ``PAST_RANK_LIMIT`` (pick_limit), age bound. A write of bank 1 passes
+    its age limit and takes the age reservation of the rank, and it cannot
+    issue while row commands are refused. A read E of bank 0 passes its age
+    limit behind real-time reads of bank 0. If the handover keeps to the rank
+    limit, the bank is never handed to E, and the third real-time READ of
+    bank 0 goes before it (design review C2). ``unit-sched`` "B5 expired
+    entries behind a real-time stream".
+22. ``FREE_TAKE_CLEARS`` (pick_bank), real-time window. Real-time read T0 of
+    L ends a reservation of B. Write W1 of L then passes its age limit and
+    takes B freely, and T1 and T2 of L are queued behind it. W1 issues, W2 of
+    L is queued and passes its age limit. If the free take of W1 leaves the
+    count of T0, the CAS of T1 hands B to W2, and T2 waits for W1 and W2
+    (design review C7). ``unit-sched`` "C7 handover count per bank".
+
+No switch shows the row-hit limit failing. With ``RUN_COUNTS_CAS`` cleared,
+so that only the ``RunClocks`` signal ends a run, ``pdc_pick_run`` (294,545
+states) and ``pdc_pick_bank`` (570,696 states, 134 s) gave no counterexample.
+Three requests cannot put ``MIN_RUN`` + 2 hits ahead of a holder, and in one
+row the holder is itself a hit of the top class. The check fires in 6 steps
+in ``pdc_pick`` with ``HIT_LIMIT`` set to 0, which shows only that it is
+evaluated. It is therefore not part of ``make model-replay``.

@@ -68,7 +68,6 @@ REPLAY_pdc_pick_rows := TURN_NEEDS_BANK RESERVED_WAITS
 REPLAY_pdc_pick_bank := FREE_TAKE_NO_RT SPACED_HANDOVER FREE_TAKE_CLEARS
 REPLAY_pdc_hazard_stream := PARK_ON_YIELD
 REPLAY_pdc_pick_limit := PAST_RANK_LIMIT
-REPLAY_pdc_pick_run   := RUN_COUNTS_CAS
 
 .PHONY: model model-tools model-replay $(addprefix model-,$(MODEL_RUNS))
 model: $(addprefix model-,$(MODEL_RUNS)) model-replay

@@ -323,6 +323,9 @@ with its reason.
   harness has been written to read clean. The RTL has not been changed for it,
   because no crash or netlist fault has been seen from it, and the
   `make gate` netlist passes.
+- The `layout` build is laid out unit by unit, so the paths between units are
+  timed only against the port delays of `make synth`, and the routed netlists
+  have not been simulated. `make gate` runs the synthesized netlist.
 - Verilator is two-state, so the checks of the device model for unknown
   command, address and data bits cannot fire. The gate-level run checks the
   control outputs for X.

@@ -342,9 +342,8 @@ in the other, and a bank summary that shows a row conflict while the
 direction follows the entries of the other bank. The mixed runs have no
 real-time reservation end with a handover, because only two requests reach
 bank 0, so they drop that cover. The full configuration is run by hand with
-``make model-pdc_pick MODEL_EDIT_pdc_pick=`` and passed once before the
-changes of this revision (section 4.1). ``pdc_pick_limit`` without the cut
-to reads in bank 0 took 1,018,414 states and 262 s on one thread, with no
+``make model-pdc_pick MODEL_EDIT_pdc_pick=`` (section 4.1).
+``pdc_pick_limit`` without the cut to reads in bank 0 took 1,018,414 states and 262 s on one thread, with no
 error and all three covers hit, and is likewise run only by hand.
 
 The verifiers of the first three configurations were also compiled with gcov
@@ -429,9 +428,9 @@ generating and compiling the verifier. A run with a cover that it drops
      - 66 s
      - no error, both covers hit
 
-Two runs are made only by hand. The full configuration passed with 1,192,398
-states and 4,612,137 rules in 245 s on two threads, before the changes of
-this revision. ``pdc_pick_limit`` without the cut to reads in bank 0 passed
+Two runs are made only by hand. The full configuration passed with 1,211,942
+states and 4,672,923 rules in 310 s on one thread, with both of its covers
+hit. ``pdc_pick_limit`` without the cut to reads in bank 0 passed
 with 1,018,414 states in 262 s on one thread.
 
 Two more runs of the pick model were made once each outside ``make model``,

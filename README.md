@@ -163,7 +163,7 @@ the tests, proofs and settings behind them.
 | Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                                                | `make formal-sched-service`                                                                            |
 | Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each) and on two directed patterns, longest wait 95 clocks against the composed bound of 800                                                  | `make formal-sched-sim`                                                                                |
 | Lint and elaboration                          | passed on every build                                                                                                                                                                                                     | `make lint`, `make elab`                                                                               |
-| Murphi models                                 | no error, hazard model 4,376,941 states, pick model 369,609, 179,429 and 510,901 states                                                                                                                                   | `make model-pdc_hazard`, `make model-pdc_pick`, `make model-pdc_pick_rows`, `make model-pdc_pick_bank` |
+| Murphi models                                 | no error in ten runs, 180,349 to 4,376,941 states each, all replays of planted faults but one give a counterexample                                                                                                       | `make model`                                                                                           |
 
 7. Synthesis
 ------------
@@ -274,13 +274,15 @@ with its reason.
   real-time port, rank 0 then waits up to 119 clocks for a row command. No
   rule of the specification is broken and the real-time bound counts one such
   turn, but the scheduler is laid out and has not been changed for it.
-- The protocol models leave out an endless stream that starves a parked write,
-  a handover past the rank limit and a count shared by two banks, and their
-  row-hit runs are one CAS long ("Plasencia-DDRC Protocol Models", sections 2.4
-  and 3.5).
-- The cut runs of the pick model do not check two rows of one bank meeting
-  a request to the other bank. The full configuration passes but runs close
-  to five minutes, so it is run only by hand (Protocol Models, section 3.5).
+- The protocol models do not reach a count shared by two banks (design review
+  C7), whose run gave no counterexample in 450,000 states before it was
+  stopped, and check row-hit runs of two CAS where the RTL allows four
+  ("Plasencia-DDRC Protocol Models", section 3.5).
+- The row-hit limit of the pick model has not been shown to fail, because its
+  planted fault gave no counterexample (Protocol Models, section 4.2).
+- The endless-stream run of the hazard model has at most three writes in
+  flight, and the full configuration of the pick model (310 s) is run only by
+  hand (Protocol Models, sections 2.4 and 3.5).
 - The replay of `KILL_STALE` covers only the stage-1 candidate path, because
   its drop of the ACT-only candidate cannot be reached while `SKIP_TOUCHED` is
   set (Protocol Models, section 4.2).

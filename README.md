@@ -163,7 +163,7 @@ the tests, proofs and settings behind them.
 | Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                                                | `make formal-sched-service`                                                                            |
 | Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each) and on two directed patterns, longest wait 95 clocks against the composed bound of 800                                                  | `make formal-sched-sim`                                                                                |
 | Lint and elaboration                          | passed on every build                                                                                                                                                                                                     | `make lint`, `make elab`                                                                               |
-| Murphi models                                 | no error in ten runs, 180,349 to 4,376,941 states each, all replays of planted faults but one give a counterexample                                                                                                       | `make model`                                                                                           |
+| Murphi models                                 | no error in ten runs of 180,349 to 4,376,941 states, and each of 18 planted faults gives a counterexample                                                                                                            | `make model`                                                                                           |
 
 7. Synthesis
 ------------

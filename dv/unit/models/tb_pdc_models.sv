@@ -708,6 +708,87 @@ module tb_pdc_models
     put(t + 45, 0, CmdPre, 0, 0);
     finish("write recovery", "tWR");
 
+    // PREA against every open bank, early by one memory clock and on time
+    for (int late = 0; late < 2; late++) begin
+      t = start_case();
+      activate(t, 0, 0, 0, 1);
+      activate(t + 20, 0, 1, 3, 1);
+      put(t + 55 + late, 0, CmdPrea);
+      finish(late ? "PREA at tRAS" : "PREA before tRAS", late ? "" : "tRAS");
+    end
+
+    t = start_case();
+    activate(t, 0, 0, 0, 1);
+    activate(t + 6, 0, 1, 0, 1);
+    put(t + 30, 0, CmdPrea);
+    finish("PREA early for two banks", "tRAS", 2);
+
+    for (int late = 0; late < 2; late++) begin
+      t = start_case();
+      activate(t, 0, 0, 0, 1);
+      activate(t + 6, 0, 1, 2, 1);
+      read(t + 41, 0, 1, 2, 0);
+      put(t + 48 + late, 0, CmdPrea);
+      finish(late ? "PREA at tRTP" : "PREA before tRTP", late ? "" : "tRTP");
+    end
+
+    for (int late = 0; late < 2; late++) begin
+      t = start_case();
+      activate(t, 0, 0, 0, 1);
+      activate(t + 6, 0, 1, 2, 1);
+      write(t + 21, 0, 1, 2, 0);
+      put(t + 51 + late, 0, CmdPrea);
+      finish(late ? "PREA at write recovery" : "PREA before write recovery", late ? "" : "tWR");
+    end
+
+    if (Ranks > 1) begin
+      t = start_case();
+      activate(t, 1, 0, 0, 1);
+      activate(t + 20, 0, 1, 1, 1);
+      put(t + 40, 1, CmdPrea);
+      finish("PREA beside other rank ACT", "");
+    end
+
+    // Commands that need every bank closed, tRP after PREA
+    for (int late = 0; late < 2; late++) begin
+      t = start_case();
+      activate(t, 0, 1, 1, 1);
+      put(t + 36, 0, CmdPrea);
+      put(t + 50 + late, 0, CmdRef);
+      finish(late ? "REF at tRP after PREA" : "REF before tRP after PREA", late ? "" : "tRP");
+    end
+
+    for (int late = 0; late < 2; late++) begin
+      t = start_case();
+      activate(t, 0, 1, 1, 1);
+      put(t + 36, 0, CmdPrea);
+      self_refresh(t + 50 + late, 0, 20);
+      finish(late ? "SRE at tRP after PREA" : "SRE before tRP after PREA", late ? "" : "tRP");
+    end
+
+    for (int late = 0; late < 2; late++) begin
+      t = start_case();
+      put(t, 0, CmdRef);
+      self_refresh(t + 373 + late, 0, 20);
+      finish(late ? "SRE at tRFC" : "SRE before tRFC", late ? "" : "tRFC");
+    end
+
+    for (int late = 0; late < 2; late++) begin
+      t = start_case();
+      activate(t, 0, 0, 2, 1);
+      put(t + 36, 0, CmdPrea);
+      put(t + 50 + late, 0, CmdZqcs);
+      finish(late ? "ZQCS at tRP after PREA" : "ZQCS before tRP after PREA", late ? "" : "tRP");
+    end
+
+    for (int late = 0; late < 2; late++) begin
+      t = start_case();
+      activate(t, 0, 0, 2, 1);
+      put(t + 36, 0, CmdPre, 0, 2);
+      mode_register(t + 50 + late, 0, 1, mr_image[1]);
+      finish(late ? "MRS at tRP after PRE" : "MRS before tRP after PRE", late ? "" : "tRP");
+    end
+
     t = start_case();
     activate(t, 0, 0, 0, 1);
     activate(t + 6, 0, 1, 0, 1);

@@ -451,7 +451,13 @@ Target             Checks
                    header that the bench does not read
 ``unit-models``    scripted DFI streams that break one rule each, so that the
                    PHY model, device model and DFI checker raise exactly the
-                   expected error
+                   expected error. PREA is placed one memory clock before and
+                   exactly at tRAS, tRTP and write recovery of a bank other
+                   than bank 0, and REF, SRE, ZQCS and MRS one clock before
+                   and exactly at tRP after the last precharge, as is SRE at
+                   tRFC. The early command must raise its error once and the
+                   one on time none. A PREA beside a fresh ACT of the other
+                   rank must raise none
 =================  ============================================================
 
 4. Formal proofs
@@ -489,24 +495,6 @@ the next, to equal the shadow model's, so the tracker allows exactly the
 legal commands. One more property requires the next-clock answer of an idle
 clock to equal the answer one clock later.
 
-The proof is k-induction of depth 8 with smtbmc and bitwuzla, in three tasks:
-x16 devices with one rank (``r1``) and two ranks (``r2``), and x8 devices
-with four bank groups (``x8``). It uses the small timing set below, in memory
-clocks, whose odd and even values make both phases matter. Read DBI is on,
-so RL is 7. Depth 8 covers its longest distance of 11 memory clocks. Other
-timing values are checked only by the timing unit testbench, which
-instantiates the same properties.
-
-==============  ======  ===========  ======  ===============  ======
-Value           Clocks  Value        Clocks  Value            Clocks
-==============  ======  ===========  ======  ===============  ======
-CL              5       CWL          4       tRCD, tRP        3, 3
-tRAS, tRC       7, 10   tRTP, tWR    2, 3    tCCD_S, tCCD_L   4, 5
-tRRD_S, tRRD_L  2, 3    tFAW         9       tWTR_S, tWTR_L   1, 3
-tRFC, tXS       9, 10   tMRD, tMOD   3, 5    tZQinit, tZQCS   11, 6
-tDLLK, tXSDLL   8, 7    tRTRS        1       tCKESR           3
-==============  ======  ===========  ======  ===============  ======
-
 The legality properties fall into the groups below.
 
 ===================  ==========================================================
@@ -527,6 +515,121 @@ PREA                 every bank of its rank as for PRE
 Data bus             WRITE after READ (RL + 6 - CWL), data windows of
                      different ranks tRTRS apart
 ===================  ==========================================================
+
+The proof is k-induction of depth 8 with smtbmc and bitwuzla at two small
+timing sets, which the harness parameter ``TIMING_SET`` selects. Set 1 runs
+in three tasks: x16 devices with one rank (``r1``) and two ranks (``r2``),
+and x8 devices with four bank groups (``x8``). Set 2 runs on x16 devices with
+one rank (``r1_set2``) and two ranks (``r2_set2``). Other timing values are
+checked only by the timing unit testbench, which instantiates the same
+properties.
+
+The two sets are listed below in memory clocks, with the distances that the
+tracker derives from them. Their odd and even values make both phases
+matter.
+
+==========================================  ===========  ===========
+Value                                       Set 1        Set 2
+==========================================  ===========  ===========
+CL, read DBI, RL                            5, on, 7     12, off, 12
+CWL                                         4            5
+tRCD, tRP                                   3, 3         4, 4
+tRAS, tRC                                   7, 10        8, 11
+tRTP, tWR                                   2, 3         3, 3
+tCCD_S, tCCD_L                              4, 5         4, 6
+tRRD_S, tRRD_L                              2, 3         3, 3
+tFAW                                        9            13
+tWTR_S, tWTR_L                              1, 3         3, 3
+tRFC, tXS                                   9, 10        10, 11
+tMRD, tMOD                                  3, 5         4, 4
+tZQinit, tZQCS                              11, 6        12, 7
+tDLLK, tXSDLL                               8, 7         9, 12
+tRTRS, tCKESR                               1, 3         2, 4
+Write recovery (CWL + 4 + tWR)              11           12
+Write to read (CWL + 4 + tWTR)              9, 11        12, 12
+Read to write (RL + 6 - CWL)                9            13
+Rank switch (same, read-write, write-read)  5, 8, 2      6, 13, -1
+==========================================  ===========  ===========
+
+Set 2 changes the relations that set 1 fixes. Read DBI is off, tRAS is past
+tRC - tRP, tCCD_L is two clocks above the JEDEC minimum tCCD_S of 4, the tRRD
+and tWTR pairs are equal and tXSDLL is above tXS. The rank-switch
+write-to-read distance is -1, so a READ may follow a WRITE to the other rank
+with no wait of its own, and most values have the other parity. A counter
+whose distance is always covered by another one never decides an answer, so a
+fault in it can only show in the other set. These counters are listed below.
+
+====================================  =======================  ===============
+Counter                               Set 1                    Set 2
+====================================  =======================  ===============
+tXSDLL                                covered by tXS           decides
+tRRD_L, tWTR_L                        decide                   covered by the
+                                                               equal S values
+Rank switch, write to read            decides                  never loaded
+Rank switch, read to write            covered by read to       equal to read
+                                      write                    to write
+====================================  =======================  ===============
+
+Note that the rank-switch read-to-write counter decides no answer in either
+set, because it passes the read-to-write turnaround only when tRTRS is above
+2. A set with tRTRS 3 and a negative write-to-read switch has a longest
+distance of 15 memory clocks and needs depth 10, at which its two-rank task
+took 483 s, so it is not run. That counter is checked only by ``unit-timing``,
+whose largest set has tRTRS 7 and whose random sets draw it from 0 to 7.
+
+The depth must let the base case reach the first clock in which a count one
+memory clock short on the longest distance passes a command. A read-to-write
+turnaround one clock short fails in step 7 at 13 memory clocks (second row
+below), which is the last step of depth 8. A fault on the 15-clock distance of
+the set with tRTRS 3 gave only an induction failure at depth 8, and a
+counterexample in step 8 at depth 10. Depth 8 therefore covers the longest
+distance of set 2 (13, for tFAW, the read-to-write turnaround and the
+rank-switch read-to-write distance) and that of set 1 (11).
+
+The runs below were made outside ``make formal`` to check that the new tasks
+can fail. Each applies one change to a copy of ``rtl/`` in the build folder,
+with ``PDC_ROOT`` pointed at it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Old text
+     - New text
+     - Task
+     - Result
+   * - Register-command hold compared unsigned, ``pdc_timing.sv``
+     - ``return distance + phase - 2 > limit;``
+     - ``return unsigned'(distance + phase - 2) > unsigned'(limit);``
+     - ``r2_set2``
+     - counterexample to ``ExactRead`` at step 3 in 18 s. ``r2`` passes with
+       the same change (118 s), because no distance of set 1 is below 2
+   * - Read-to-write turnaround one memory clock short, ``pdc_timing.sv``
+     - ``distance[DistRtw]        = rl + 6 - cwl;``
+     - ``distance[DistRtw]        = rl + 5 - cwl;``
+     - ``r1_set2``
+     - counterexample to ``ExactWrite`` at step 7 in 39 s
+
+The tasks took the wall-clock times below in one run of ``make formal-timing
+SBY="sby --sequential"``, which runs them one after another, while the
+machine had every core busy with other work. Each task runs its base case
+and its induction as two processes. The run took 405 s, of which the tasks of
+set 2 took 154 s.
+
+=============  ===========  ===========
+Task           Set          Time
+=============  ===========  ===========
+``r1``         1            46 s
+``r2``         1            121 s
+``x8``         1            80 s
+``r1_set2``    2            51 s
+``r2_set2``    2            103 s
+=============  ===========  ===========
+
+Set 2 also passed once on x8 devices with one rank in 92 s, outside ``make
+formal``. That task is left out to keep the added time small, because the
+group counters it adds are those of ``x8`` and set 2 hides two of the three
+group distances behind their rank values.
 
 4.3 Scheduler age bound
 -----------------------

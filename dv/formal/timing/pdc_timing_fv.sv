@@ -7,7 +7,8 @@ module pdc_timing_fv
   import pdc_timing_pkg::*;
 #(
     parameter int unsigned DEVICE_WIDTH = 16,
-    parameter int unsigned RANKS        = 2
+    parameter int unsigned RANKS        = 2,
+    parameter int unsigned TIMING_SET   = 1
 ) (
     input logic      clk_i,
     input dram_cmd_t row_cmd_i,
@@ -30,38 +31,69 @@ module pdc_timing_fv
     rst_ni <= 1'b1;
   end
 
-  // Small distances, odd and even, so that both phases matter everywhere.
-  // RL is 7 with read DBI.
+  // Two small sets with odd and even distances, so that both phases matter.
+  // Set 1 has read DBI on (RL 7), tRAS equal to tRC - tRP and tXSDLL below
+  // tXS. Set 2 has read DBI off (RL 12), tRAS past tRC - tRP, equal tRRD and
+  // tWTR pairs, tXSDLL above tXS and a rank-switch write-to-read distance of
+  // -1, and flips most parities.
   cfg_t cfg;
 
   always_comb begin
-    cfg           = '0;
-    cfg.cl        = 6'd5;
-    cfg.rd_dbi_en = 1'b1;
-    cfg.cwl       = 6'd4;
-    cfg.rcd       = 6'd3;
-    cfg.rp        = 6'd3;
-    cfg.ras       = 7'd7;
-    cfg.rc        = 8'd10;
-    cfg.rtp       = 5'd2;
-    cfg.wr        = 6'd3;
-    cfg.ccd_s     = 4'd4;
-    cfg.ccd_l     = 4'd5;
-    cfg.rrd_s     = 5'd2;
-    cfg.rrd_l     = 5'd3;
-    cfg.faw       = 7'd9;
-    cfg.wtr_s     = 5'd1;
-    cfg.wtr_l     = 5'd3;
-    cfg.rfc       = 10'd9;
-    cfg.xs        = 10'd10;
-    cfg.mrd       = 5'd3;
-    cfg.mod       = 6'd5;
-    cfg.zqinit    = 11'd11;
-    cfg.zqcs      = 8'd6;
-    cfg.dllk      = 11'd8;
-    cfg.xsdll     = 11'd7;
-    cfg.rtrs      = 3'd1;
-    cfg.ckesr     = 5'd3;
+    cfg = '0;
+    if (TIMING_SET == 2) begin
+      cfg.cl     = 6'd12;
+      cfg.cwl    = 6'd5;
+      cfg.rcd    = 6'd4;
+      cfg.rp     = 6'd4;
+      cfg.ras    = 7'd8;
+      cfg.rc     = 8'd11;
+      cfg.rtp    = 5'd3;
+      cfg.wr     = 6'd3;
+      cfg.ccd_s  = 4'd4;
+      cfg.ccd_l  = 4'd6;
+      cfg.rrd_s  = 5'd3;
+      cfg.rrd_l  = 5'd3;
+      cfg.faw    = 7'd13;
+      cfg.wtr_s  = 5'd3;
+      cfg.wtr_l  = 5'd3;
+      cfg.rfc    = 10'd10;
+      cfg.xs     = 10'd11;
+      cfg.mrd    = 5'd4;
+      cfg.mod    = 6'd4;
+      cfg.zqinit = 11'd12;
+      cfg.zqcs   = 8'd7;
+      cfg.dllk   = 11'd9;
+      cfg.xsdll  = 11'd12;
+      cfg.rtrs   = 3'd2;
+      cfg.ckesr  = 5'd4;
+    end else begin
+      cfg.cl        = 6'd5;
+      cfg.rd_dbi_en = 1'b1;
+      cfg.cwl       = 6'd4;
+      cfg.rcd       = 6'd3;
+      cfg.rp        = 6'd3;
+      cfg.ras       = 7'd7;
+      cfg.rc        = 8'd10;
+      cfg.rtp       = 5'd2;
+      cfg.wr        = 6'd3;
+      cfg.ccd_s     = 4'd4;
+      cfg.ccd_l     = 4'd5;
+      cfg.rrd_s     = 5'd2;
+      cfg.rrd_l     = 5'd3;
+      cfg.faw       = 7'd9;
+      cfg.wtr_s     = 5'd1;
+      cfg.wtr_l     = 5'd3;
+      cfg.rfc       = 10'd9;
+      cfg.xs        = 10'd10;
+      cfg.mrd       = 5'd3;
+      cfg.mod       = 6'd5;
+      cfg.zqinit    = 11'd11;
+      cfg.zqcs      = 8'd6;
+      cfg.dllk      = 11'd8;
+      cfg.xsdll     = 11'd7;
+      cfg.rtrs      = 3'd1;
+      cfg.ckesr     = 5'd3;
+    end
   end
 
   // ===========================================================================

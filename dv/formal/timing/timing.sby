@@ -1,21 +1,19 @@
 # =============================================================================
 # timing.sby : legality proof of the timing tracker
 # =============================================================================
-#
-# Unbounded proof by k-induction of depth 8 at the fixed small timing set of
-# pdc_timing_fv.sv (CL 5 with read DBI, CWL 4, tRCD 3, tRP 3, tRAS 7, tRC 10
-# and the rest as listed there): x16 devices with one rank (r1) and two (r2),
-# and x8 devices, four bank groups, with one rank (x8). Depth 8 clocks covers
-# the longest distance of that set, 11 memory clocks, so a counter that
-# disagrees with the shadow ages shows up inside the window.
 
 [tasks]
 r1
 r2
 x8
+r1_set2
+r2_set2
 
 [options]
 mode prove
+# The base case must reach the first clock in which a count one memory clock
+# short on the longest distance of a set passes a command. Depth 8 reaches
+# 13 memory clocks, the longest distance of set 2.
 depth 8
 
 [engines]
@@ -25,6 +23,8 @@ smtbmc bitwuzla
 r1: read_slang -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=1
 r2: read_slang -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=2
 x8: read_slang -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=1 -G DEVICE_WIDTH=8
+r1_set2: read_slang -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=1 -G TIMING_SET=2
+r2_set2: read_slang -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=2 -G TIMING_SET=2
 prep -top pdc_timing_fv
 flatten
 wreduce

@@ -111,8 +111,8 @@ Group                      Checks
 Power-up                   ``T_INIT_RESET``, ``T_INIT_CKE``, tXPR, CKE high
                            while RESET_n is low, MR0 to MR6 and ZQCL before
                            any other command, tZQinit
-Bank state                 ACT to an open bank, CAS or PRE to a closed bank,
-                           REF, SRE or MRS with a bank open
+Bank state                 ACT to an open bank, CAS to a closed bank, REF,
+                           SRE or MRS with a bank open
 Bank timing                tRCD, tRAS, tRC, tRP, tRTP, tWR
 Bank group and rank        tCCD_S, tCCD_L, tRRD_S, tRRD_L, tFAW, tWTR_S,
                            tWTR_L, rank switch on the shared data bus
@@ -1268,7 +1268,8 @@ results.
    * - Mutants
      - 28 killed, 0 proved equivalent, 2 waived, no survivor
      - ``make mutants``
-   * - Timing tracker proof, tasks ``r1``, ``r2`` and ``x8``
+   * - Timing tracker proof, tasks ``r1``, ``r2``, ``x8``, ``r1_set2`` and
+       ``r2_set2``
      - passed, k-induction of depth 8 on every task
      - ``make formal``
    * - Lint and elaboration, every build

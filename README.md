@@ -158,7 +158,7 @@ the tests, proofs and settings behind them.
 | Unit benches and top-level tests, every build | 19 unit bench builds and 147 top-level runs passed, `be_wait_order` failed as listed                                                                                                                                      | `make coverage`                                                                                        |
 | Line, branch and cover point coverage         | lines 2,770 of 2,800 (98.9 percent), branches 813 of 818 (99.4 percent) with the listed exclusions, 93 cover point and exclusion checks passed                                                                            | `make coverage`                                                                                        |
 | Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                                          | `make mutants`                                                                                         |
-| Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8                                                                                                                                                     | `make formal-timing`                                                                                   |
+| Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8 at one timing set, and on x16 with one and two ranks at a second set                                                                                   | `make formal-timing`                                                                                   |
 | Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30, all in 1,299 s                    | `make formal-sched`                                                                                    |
 | Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                                                | `make formal-sched-service`                                                                            |
 | Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each) and on two directed patterns, longest wait 95 clocks against the composed bound of 800                                                  | `make formal-sched-sim`                                                                                |
@@ -266,8 +266,9 @@ with its reason.
   rank and read FIFO back-pressure, which the scheduler bench and the
   top-level tests cover instead ("Plasencia-DDRC Verification Plan",
   section 4.3).
-- The proof of the timing tracker covers one small timing set. Other timing
-  values are covered by the unit bench only.
+- The proof of the timing tracker covers two small timing sets. Other timing
+  values, and the rank-switch read-to-write distance, which decides no answer
+  in either set, are covered by the unit bench only.
 - A write turn that the high watermark starts against the real-time stream
   counts writes that the bank reservation blocks, so it can idle until
   `TurnClocks` (64 clocks) ends. On `dq16_r2_p1`, whose one port is the

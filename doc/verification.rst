@@ -579,6 +579,11 @@ invariant is assumed. Helpers are assertions of the same run.
        a proof on it holds for the design. A read-queue candidate never
        carries a merge READ, and ``IssueShape`` asserts this on the full
        design
+   * - In the ``narrow`` task, every request goes to bank 0 of bank group 0
+       and to column 0 or 1
+     - The task checks the phases from reset at a depth that finishes. The
+       assumption only removes requests, so every counterexample it gives is
+       a run of the design
 
 The items below are left out of the harness. Each is covered by the test
 named instead.
@@ -629,7 +634,7 @@ entry leaves.
    * - ``HolderServed``
      - an age holder is released within ``HolderService`` clocks of its first
        clock
-     - 36
+     - 39
    * - ``MissPhaseBounded``
      - past its grant lag, an age holder spends at most ``MissPhase`` clocks
        with its bank open on another row
@@ -641,7 +646,7 @@ entry leaves.
    * - ``HitPhaseBounded``
      - past its grant lag, an age holder spends at most ``HitPhase`` clocks
        with its bank open on its own row
-     - 20
+     - 23
    * - ``PhasesInOrder``
      - past the grant lag, the holder's bank moves only from another row to
        closed to the holder's row
@@ -672,7 +677,11 @@ entry leaves.
      - the tracked entry is expired from its (``AGE_LIMIT`` + 1)-th clock
      - none
 
-The terms of ``HolderService`` are listed below.
+``HolderService`` is split by the state of the holder's bank. Every clock
+of a holder is one of its first three clocks (the grant lag) or falls in
+exactly one of three phases, and each phase has a counter of the holder's
+clocks in it. ``HolderService`` is the sum of the grant lag and the three
+phase bounds, which are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -680,39 +689,55 @@ The terms of ``HolderService`` are listed below.
    * - Part of a holder's service
      - Expression
      - Clocks
-   * - Grant to the holder register and the gates of stage 1
+   * - Grant lag, the grant to the holder register and the gates of stage 1
      - 3
      - 3
-   * - Run of another open row of the bank, and the three clocks in which hits
-       can still be chosen after it ends
-     - ``RUN_CLOCKS`` + 3
-     - 5
-   * - PRE, ACT and CAS of the holder, each waiting for legality and for
-       stage 1 to see the last command of the bank
-     - 3 x (``FAIR_WINDOW`` + 3)
-     - 12
-   * - One turn of the other direction, and one of its own direction lost
-       to ``WRITE_BURST_LIMIT`` other WRITEs
-     - 2 x (``TURN_CLOCKS`` + 2)
-     - 8
-   * - The queued WRITE of a read holder's line, and one more turn
-     - (``FAIR_WINDOW`` + 3) + (``TURN_CLOCKS`` + 2)
-     - 8
+   * - Miss phase, with the bank open on another row. It holds the run of
+       that row, the three clocks in which hits can still be chosen after it
+       ends, and the holder's PRE
+     - (``RUN_CLOCKS`` + 3) + (``FAIR_WINDOW`` + 3)
+     - 9
+   * - Closed phase, with the bank closed. It holds the holder's ACT
+     - ``FAIR_WINDOW`` + 3
+     - 4
+   * - Hit phase, with the bank open on the holder's row. It holds the
+       WRITE that a read holder depends on, the holder's CAS and the
+       direction turns around them
+     - 7 x (``TURN_CLOCKS`` + 1) + 2
+     - 23
    * - Total, ``HolderService``
      -
-     - 36
+     - 39
 
-``HolderServed`` is also split by the state of the holder's bank. Every clock
-of a holder is one of its first three clocks (the grant lag) or falls in
-exactly one of three phases, and each phase has a counter of the holder's
-clocks in it. The miss phase, with the bank open on another row, holds the
-run of that row and the three clocks after it, and the holder's PRE
-(``RUN_CLOCKS`` + 3 + ``FAIR_WINDOW`` + 3, 9 clocks). The direction does not
-count there, because the holder's PRE is allowed in either mode. The closed
-phase holds the holder's ACT (``FAIR_WINDOW`` + 3, 4 clocks). The hit phase
-holds the holder's CAS, the direction turns and the dependency write
-(20 clocks). The phases add up to 3 + 9 + 4 + 20 = 36 clocks, which is
-``HolderService``.
+Each command of the holder waits up to ``FAIR_WINDOW`` clocks for legality
+and three clocks for the tables, because stage 1 skips a bank that was sent a
+command in the two clocks before. The direction does not count in the miss
+phase, because the holder's PRE is allowed in either mode.
+
+In the hit phase a read holder with a dependency keeps both directions
+claiming, so the modes take turns of ``TURN_CLOCKS`` + 1 clocks. In each
+turn, stage 1 has two clocks whose choice stage 2 still makes in the same
+turn. The dependency WRITE can lose both clocks of one write turn, to a row
+hit that another entry sends to the bank before the row's run is done and to
+one illegal clock. The holder's CAS can lose both clocks of one read turn, to
+the clock in which its dependency clears and to one illegal clock. Neither
+loses a second turn, because once the run is done no other entry may send a
+command to the bank, and the fairness window leaves one of every two clocks
+legal. In the worst case the bank opens in the last clock of a write turn.
+The WRITE then issues after four more turns, the CAS after three turns more,
+and the holder keeps the bank in the clock of its CAS, so the phase is
+1 + 4 x 3 + 3 x 3 + 1 = 23 clocks.
+
+The first derivation of the hit phase gave 20 clocks, with ``HolderService``
+at 36 and ``AgeBound`` at 800. It let each command wait ``FAIR_WINDOW`` + 3
+clocks within its own turns and missed the lost turns. The induction
+counterexample of ``hit`` showed a dependency WRITE that lost a write turn in
+this way, and random traffic on the harness in Verilator then broke
+``HitPhaseBounded`` from reset (section 4.6). The bounds above were derived
+again after that run. With ``HitPhase`` raised to 40 in a copy of the
+testbench, 60 random runs of 300,000 clocks (seeds 1 to 30,
+``+legal_scale=45``, ``+bank_mask=4`` and ``+bank_mask=6``) reached a hit
+phase of 22 clocks and a holder of 30 clocks.
 
 ``GrantGap`` is 3. A release reaches the bank flags of the entries two
 clocks after the holder's last clock, and the offer is registered, so the
@@ -763,7 +788,7 @@ listed below.
      - ``ExpiryOnTime``
    * - Holders, ``Holders``
      - ``QUEUE_DEPTH`` x (``OtherGrants`` + 1) x ``HolderService``
-     - 720
+     - 780
      - ``HolderServed``, ``GrantToOldest``, ``AheadNeverJoined``,
        ``ExpiryInOrder``, ``ReadTurnKept``, ``WriteTurnKept``
    * - Stretches without a holder
@@ -776,7 +801,7 @@ listed below.
      - ``AheadNeverJoined``
    * - Total, ``AgeBound``
      -
-     - 800
+     - 860
      -
 
 The composition is an argument, not a solver run. ``TrackedAgeBound`` checks
@@ -785,12 +810,15 @@ the composed bound in simulation only.
 4.6 Age bound runs
 ------------------
 
-The sby file ``dv/formal/sched/sched.sby`` holds eight tasks. ``make
+The sby file ``dv/formal/sched/sched.sby`` holds nine tasks. ``make
 formal-sched`` runs ``cover``, ``shape``, ``phases``, ``gap``, ``turns`` and
 ``order`` one after another, each with a timeout that fails the target (30
 minutes for ``phases``, 15 for the others). ``make formal-sched-service``
 runs ``service`` and ``hit`` outside ``make formal``, because neither has
-been proved. The tasks are listed below.
+been proved. ``make formal-sched-narrow`` runs ``narrow`` outside ``make
+formal``, because it repeats a bounded part of what ``phases`` proves. Its
+use is to reach a planted fault of the phases from reset. The tasks are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -822,11 +850,22 @@ been proved. The tasks are listed below.
      - proved in 554 s (714 s of CPU). Induction fails at depth 12
    * - ``hit``
      - full design
-     - ``HitPhaseBounded`` and the helpers of ``phases``
+     - ``HitPhaseBounded``, the properties and helpers of ``phases``, and
+       the helpers ``PhasesMatchService``, ``RunMatchesPhase``,
+       ``TurnWithinLimit``, ``IssueMatchesTable`` and
+       ``DependencySameAddress``
      - smtbmc yices, k-induction of depth 24
-     - not proved. Induction fails with a read holder whose dependency write
-       waits through several write turns, and whether that state is
-       reachable has not been decided
+     - not proved. Stopped by its 15-minute timeout, with the base case at
+       step 18 and the induction on its full window of 24 steps. With the
+       first bound of 20 the induction failed with a dependency WRITE that
+       lost a write turn, the case of section 4.4. With the bound of 23 and
+       without ``RunMatchesPhase`` and ``TurnWithinLimit`` it failed in 608 s
+       from a state whose run counter had missed the clocks since the ACT
+   * - ``narrow``
+     - full design, requests to one bank
+     - ``MissPhaseBounded``, ``ClosedPhaseBounded``, ``PhasesInOrder``
+     - abc bmc3, depth 24
+     - passed in 203 s
    * - ``gap``
      - ``issue`` cut free
      - ``ReadGrantFollows``, ``WriteGrantFollows``
@@ -856,7 +895,29 @@ been proved. The tasks are listed below.
        checked 18. abc pdr on ``HolderServed`` and ``AgeHolderUnique`` proved
        the second and ran 8 minutes without a result on the first. abc bmc3 with ``HolderServed`` alone checked 43 steps in 45 s
        and did not finish step 44, the first at which a holder granted after
-       reset can pass 36 clocks, in 11 minutes
+       reset can pass 36 clocks (the first bound), in 11 minutes
+
+The ``hit`` task adds the helpers below to those of ``phases``. Each also
+runs as concurrent SVA in ``make formal-sched-sim``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Helper
+     - Statement
+   * - ``PhasesMatchService``
+     - the three phase counters add up to the holder's clocks past its grant
+       lag
+   * - ``RunMatchesPhase``
+     - in the hit phase, the row-run clock counter of the holder's bank has
+       counted at least the clocks of the phase, up to ``RUN_CLOCKS``
+   * - ``TurnWithinLimit``
+     - the CAS count of a turn stays within ``WRITE_BURST_LIMIT``
+   * - ``IssueMatchesTable``
+     - the registered ACT goes to a closed bank, and the registered PRE and
+       CAS to an open one
+   * - ``DependencySameAddress``
+     - the write that a read depends on has the read's address
 
 ``make formal-sched`` took 1,299 s with the tasks run one at a time, on six
 cores shared with a synthesis run.
@@ -911,11 +972,17 @@ harness with one bound lowered below its derivation.
    * - Early PRE of a write holder blocked, ``pdc_sched_queue.sv``
      - ``pre_ok = (privileged_q[e] && run_done_q[e]) ||``
      - ``pre_ok = (privileged_q[e] && run_done_q[e] && !WRITE) ||``
-     - ``phases``
-     - induction step fails on ``MissPhaseBounded``, with a write holder ten
-       clocks in the miss phase. The base case was stopped before it ended,
-       so the proof gave no counterexample from reset. ``make
-       formal-sched-sim`` fails ``MissPhaseBounded`` at 37,695 ns
+     - ``phases``, ``narrow``
+     - ``phases``: induction step fails on ``MissPhaseBounded``, with a write
+       holder ten clocks in the miss phase. Its base case was stopped before
+       it ended. ``narrow``: counterexample to ``MissPhaseBounded`` from reset
+       at step 20 in 21 s. ``make formal-sched-sim`` fails
+       ``MissPhaseBounded`` at 37,695 ns
+   * - ``HitPhase`` at its first derivation, ``pdc_sched_fv_pkg.sv``
+     - ``localparam int unsigned HitPhase = 1 + 4 * TurnLength + 3 * TurnLength + 1;``
+     - ``localparam int unsigned HitPhase = 20;``
+     - ``make formal-sched-sim``, last run
+     - fails ``HitPhaseBounded`` at 508,385 ps, in clock 50,838
 
 ``make formal-sched-sim`` runs the harness with every property above and
 ``TrackedAgeBound`` as concurrent SVA. Its results are listed below.
@@ -926,17 +993,20 @@ harness with one bound lowered below its derivation.
    * - Run
      - Result
    * - Random traffic, 200,000 clocks for each of the eight entries
-     - passed for all eight entries. Longest wait 95 clocks against the bound of 800. Longest holder 23 of 36 clocks, longest stretch without a holder 3 of 3, most grants of the other queue 4 of 4
+     - passed for all eight entries. Longest wait 95 clocks against the bound of 860. Longest holder 23 of 39 clocks, longest hit phase 13 of 23, longest stretch without a holder 3 of 3, most grants of the other queue 4 of 4
    * - ``DIRECTED`` at 1, 20,000 clocks for each entry
      - passed. Longest wait 98 clocks (read entries 1 to 3). Write entries 2 and 3 are never written. Longest holder 14 clocks, stretch 3, grants of the other queue 3
    * - ``DIRECTED`` at 2, 20,000 clocks for each entry
      - passed for all eight entries. Longest wait 103 clocks (read entry 1). Longest holder 14 clocks, stretch 3, grants of the other queue 4
+   * - Seed 8, entry 0, ``+legal_scale=45 +bank_mask=4``, 100,000 clocks
+     - passed. Longest hit phase 22 of 23, longest miss phase 8 of 9
    * - Stress runs outside ``make formal``, 300,000 clocks on seeds 1 to 3
        with ``+legal_scale=0``, ``+legal_scale=50``, ``+bank_mask=4
        +col_mask=1`` with either legality scale, and ``+bank_mask=5
        +legal_scale=0``
-     - passed. Longest wait 136 clocks, longest holder 28 of 36 clocks,
-       stretch 3 of 3, grants of the other queue 4 of 4
+     - passed against the first bounds (``AgeBound`` 800, ``HolderService``
+       36). Longest wait 136 clocks, longest holder 28 clocks, stretch 3 of
+       3, grants of the other queue 4 of 4
 
 5. Protocol models
 ==================

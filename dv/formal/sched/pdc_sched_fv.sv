@@ -25,6 +25,8 @@ module pdc_sched_fv
     parameter  logic [7:0]  CHECKS            = 8'b11111111,
     // Set where the proof script frees the registered command of stage 2
     parameter  bit          FREE_ISSUE        = 1'b0,
+    // Set for the bounded check from reset with every request in one bank
+    parameter  bit          NARROW            = 1'b0,
     localparam int unsigned EntryBits         = $clog2(QUEUE_DEPTH)
 ) (
     input logic clk_i,
@@ -627,6 +629,71 @@ module pdc_sched_fv
     assert property (@(posedge clk_i) !rst_ni || (phase_q[2] <= PhaseWidth'(HIT_PHASE)));
   end
 
+  // Helper invariants of the hit phase
+  logic [ServiceWidth-1:0] phase_sum;
+  logic                    phase_sum_broken;
+  logic                    issue_broken;
+  logic                    dep_line_broken;
+
+  always_comb begin
+    phase_sum = ServiceWidth'(phase_q[0]) + ServiceWidth'(phase_q[1]) + ServiceWidth'(phase_q[2]);
+    phase_sum_broken = (service_q <= ServiceWidth'(HOLDER_SERVICE)) &&
+        (phase_sum != ((service_q > ServiceWidth'(GRANT_LAG)) ?
+                       (service_q - ServiceWidth'(GRANT_LAG)) : '0));
+    issue_broken = 1'b0;
+    if (u_dut.issue_q.row_valid && (u_dut.issue_q.row_op == CMD_ACT) &&
+        u_dut.u_banks.open_q[u_dut.issue_q.row_bank]) begin
+      issue_broken = 1'b1;
+    end
+    if (u_dut.issue_q.row_valid && (u_dut.issue_q.row_op == CMD_PRE) &&
+        !u_dut.u_banks.open_q[u_dut.issue_q.row_bank]) begin
+      issue_broken = 1'b1;
+    end
+    if (u_dut.issue_q.cas_valid && !u_dut.u_banks.open_q[u_dut.issue_q.cas_bank]) begin
+      issue_broken = 1'b1;
+    end
+    dep_line_broken = 1'b0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (valid[0][e] && u_dut.u_rdq.dep_q[e] &&
+          (u_dut.u_wrq.req_q[EntryBits'(u_dut.u_rdq.dep_index_q[e])].addr !=
+           u_dut.u_rdq.req_q[e].addr)) begin
+        dep_line_broken = 1'b1;
+      end
+    end
+  end
+
+  // Clocks since the ACT of each bank, saturating at RUN_CLOCKS
+  localparam int unsigned OpenWidth = $clog2(RUN_CLOCKS + 1);
+
+  logic [Banks-1:0][OpenWidth-1:0] open_clocks;
+  logic [OpenWidth-1:0]            holder_open_clocks;
+  logic                            run_broken;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_open_clocks
+    assign open_clocks[b] = u_dut.u_banks.g_run[b].g_used.open_clocks_q;
+  end
+
+  // In the hit phase the holder's bank has been open for at least as many
+  // clocks as the phase has counted
+  always_comb begin
+    holder_open_clocks = '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (holder_bank[b]) holder_open_clocks = open_clocks[b];
+    end
+    run_broken = phase_hit &&
+        (32'(holder_open_clocks) < ((32'(phase_q[2]) < RUN_CLOCKS) ? 32'(phase_q[2]) : RUN_CLOCKS));
+  end
+
+  if (CHECKS[7]) begin : g_hit_helpers
+    PhasesMatchService : assert property (@(posedge clk_i) !rst_ni || !phase_sum_broken);
+    RunMatchesPhase : assert property (@(posedge clk_i) !rst_ni || !run_broken);
+    TurnWithinLimit :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     (32'(u_dut.u_dir.turn_cas_q) <= WRITE_BURST_LIMIT));
+    IssueMatchesTable : assert property (@(posedge clk_i) !rst_ni || !issue_broken);
+    DependencySameAddress : assert property (@(posedge clk_i) !rst_ni || !dep_line_broken);
+  end
+
   // Past the grant lag the bank of a holder only moves from another row to
   // closed to the holder's row
   if (|CHECKS[7:5]) begin : g_phase_order
@@ -717,6 +784,8 @@ module pdc_sched_fv
     if (started_q) assume (rst_ni);
     if (started_q) assume (track_write_i == track_write_q && track_index_i == track_index_q);
     if (FREE_ISSUE) assume (issue_shape);
+    // Bank 0 of bank group 0, columns 0 and 1
+    if (NARROW) assume (!qreq_bg_i && (qreq_bank_i == '0) && !qreq_col_i[1]);
   end
 `endif
 

@@ -21,25 +21,27 @@ package pdc_sched_fv_pkg;
 
   // Each command of the holder waits up to FairWindow clocks for legality and
   // three clocks for the tables, because stage 1 skips a bank sent a command
-  // in the two clocks before. The holder can wait through one turn of the
-  // other direction and lose one of its own to WriteBurstLimit other WRITEs.
-  // A read holder with a queued WRITE to its line waits for that WRITE and
-  // one more turn.
+  // in the two clocks before. Past the grant lag the bank only moves from
+  // another open row to closed to the holder's row, so the service is split
+  // into three phases that follow each other once each.
   localparam int unsigned CommandClocks = FairWindow + 3;
   localparam int unsigned GrantLag = 3;
   localparam int unsigned RowRun = RunClocks + 3;
-  localparam int unsigned HolderCommands = 3 * CommandClocks;
-  localparam int unsigned Turns = 2 * (TurnClocks + 2);
-  localparam int unsigned Dependency = CommandClocks + TurnClocks + 2;
-  localparam int unsigned HolderService = GrantLag + RowRun + HolderCommands + Turns + Dependency;
-
-  // The same service split by the state of the holder's bank after the grant
-  // lag. Another entry can still open or close the bank in the lag, but after
-  // it the bank only moves from another open row to closed to the holder's
-  // row, so the three phases follow each other once each.
   localparam int unsigned MissPhase = RowRun + CommandClocks;
   localparam int unsigned ClosedPhase = CommandClocks;
-  localparam int unsigned HitPhase = CommandClocks + Turns + Dependency;
+
+  // In the hit phase a read holder's dependency keeps both directions
+  // claiming, so the modes take turns of TurnClocks + 1 clocks. Stage 1 has
+  // two clocks of each turn whose choice stage 2 still makes in that turn.
+  // One command can lose both, the dependency WRITE to a fairness clock and
+  // a row hit that another entry sends to the bank before the run is done,
+  // and the holder's CAS to a fairness clock and the clock in which its
+  // dependency clears. The WRITE then issues after the last clock of a write
+  // turn and four turns, and the CAS after three more turns. The holder keeps
+  // the bank in the clock of its CAS.
+  localparam int unsigned TurnLength = TurnClocks + 1;
+  localparam int unsigned HitPhase = 1 + 4 * TurnLength + 3 * TurnLength + 1;
+  localparam int unsigned HolderService = GrantLag + MissPhase + ClosedPhase + HitPhase;
 
   // ===========================================================================
   // Grants

@@ -6,6 +6,7 @@ SCHED_FORMAL_DIR      := $(BUILD_DIR)/formal/sched
 SCHED_SIM_DIR         := $(BUILD_DIR)/formal/sched_sim
 SCHED_SIM_CLOCKS      ?= 200000
 SCHED_DIRECTED_CLOCKS ?= 20000
+SCHED_HIT_CLOCKS      ?= 100000
 SCHED_SIM_PARAMS      ?=
 SBY                   ?= sby
 
@@ -28,7 +29,7 @@ define sched_sim_entries
 	done
 endef
 
-.PHONY: formal-sched formal-sched-service formal-sched-sim
+.PHONY: formal-sched formal-sched-service formal-sched-narrow formal-sched-sim
 FORMAL_TARGETS += formal-sched formal-sched-sim
 
 formal-sched:
@@ -41,11 +42,20 @@ formal-sched:
 # formal target
 formal-sched-service:
 	@mkdir -p $(SCHED_FORMAL_DIR)
-	$(SBY) -f --prefix $(SCHED_FORMAL_DIR)/sched dv/formal/sched/sched.sby service hit
+	$(SBY) -f --sequential --prefix $(SCHED_FORMAL_DIR)/sched dv/formal/sched/sched.sby service hit
+
+# The miss and closed phases from reset on one bank, the run that reaches the
+# planted faults of the phases. It repeats what phases proves, so it stays
+# outside the formal target.
+formal-sched-narrow:
+	@mkdir -p $(SCHED_FORMAL_DIR)
+	$(SBY) -f --prefix $(SCHED_FORMAL_DIR)/sched dv/formal/sched/sched.sby narrow
 
 # The same properties as concurrent SVA in Verilator, once per queue entry,
 # on random traffic and on the two directed patterns that starved an entry
-# under the earlier offer rule
+# under the earlier offer rule. The last run is the random traffic that broke
+# the first derivation of the hit phase, with legality at 45 percent of its
+# scale and requests to bank 0 of both bank groups.
 formal-sched-sim:
 	$(call sched_sim_build,$(SCHED_SIM_DIR),$(SCHED_SIM_PARAMS))
 	$(call sched_sim_build,$(SCHED_SIM_DIR)_directed1,$(SCHED_SIM_PARAMS) -GDIRECTED=1)
@@ -53,3 +63,7 @@ formal-sched-sim:
 	$(call sched_sim_entries,$(SCHED_SIM_DIR),$(SCHED_SIM_CLOCKS))
 	$(call sched_sim_entries,$(SCHED_SIM_DIR)_directed1,$(SCHED_DIRECTED_CLOCKS))
 	$(call sched_sim_entries,$(SCHED_SIM_DIR)_directed2,$(SCHED_DIRECTED_CLOCKS))
+	@$(SCHED_SIM_DIR)/tb_pdc_sched_fv +entry=0 +clocks=$(SCHED_HIT_CLOCKS) +verilator+seed+8 \
+	  +legal_scale=45 +bank_mask=4 >$(SCHED_SIM_DIR)/hit_phase.log 2>&1; \
+	  status=$$?; echo "hit_phase: $$(grep "sched_fv: longest phases" $(SCHED_SIM_DIR)/hit_phase.log || tail -5 $(SCHED_SIM_DIR)/hit_phase.log)"; \
+	  test $$status -eq 0 && grep -q "sched_fv: entry" $(SCHED_SIM_DIR)/hit_phase.log

@@ -14,11 +14,17 @@
 # run. hit has not been proved and stays outside the formal target.
 # phases runs its base case and induction as two processes of about ten
 # minutes each, so on two loaded cores it gets 30 minutes.
+#
+# narrow checks the miss and closed phases from reset with every request in
+# bank 0 of bank group 0. It restricts the environment only, so it reaches a
+# planted fault of the phases at a depth that the base case of phases does
+# not finish.
 
 [tasks]
 cover
 phases
 hit
+narrow
 shape
 service
 gap
@@ -39,6 +45,8 @@ phases: mode prove
 phases: depth 14
 hit: mode prove
 hit: depth 24
+narrow: mode bmc
+narrow: depth 24
 service: timeout 3600
 cover: timeout 900
 shape: timeout 900
@@ -47,6 +55,7 @@ turns: timeout 900
 order: timeout 900
 phases: timeout 1800
 hit: timeout 900
+narrow: timeout 900
 
 [engines]
 cover: smtbmc yices
@@ -57,6 +66,7 @@ turns: abc bmc3
 order: abc pdr
 phases: smtbmc yices
 hit: smtbmc yices
+narrow: abc bmc3
 
 [script]
 cover: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=0
@@ -66,7 +76,8 @@ gap: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pd
 turns: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=4 -G FREE_ISSUE=1
 order: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=8 -G FREE_ISSUE=1
 phases: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=112
-hit: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=144
+hit: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=240
+narrow: read_slang -D FORMAL -I . pdc_pkg.sv pdc_sched_pkg.sv pdc_sched_queue.sv pdc_sched_banks.sv pdc_sched_merge.sv pdc_sched_dir.sv pdc_sched_stage2.sv pdc_sched.sv pdc_sched_fv_pkg.sv pdc_sched_fv.sv --top pdc_sched_fv -G CHECKS=96 -G NARROW=1
 prep -top pdc_sched_fv
 flatten
 gap: cutpoint pdc_sched_fv/w:u_dut.issue

@@ -833,13 +833,13 @@ listed below.
      - ``TrackedAfterTurn``, ``BothQueuesRefilled``, ``GapAtLimit``,
        ``OtherAtLimit``
      - smtbmc yices, depth 30
-     - passed in 125 s. ``GapAtLimit`` at step 11, ``TrackedAfterTurn`` at
+     - passed in 47 s. ``GapAtLimit`` at step 11, ``TrackedAfterTurn`` at
        step 13, ``BothQueuesRefilled`` at step 16, ``OtherAtLimit`` at step 21
    * - ``shape``
      - full design
      - ``IssueShape``
      - abc pdr
-     - proved in 18 s
+     - proved in 4 s
    * - ``phases``
      - full design
      - ``MissPhaseBounded``, ``ClosedPhaseBounded``, ``PhasesInOrder``,
@@ -847,7 +847,7 @@ listed below.
        ``DependencyQueued``, ``CountsMatch``, ``TableMatches`` and
        ``EntriesSane``
      - smtbmc yices, k-induction of depth 14
-     - proved in 554 s (714 s of CPU). Induction fails at depth 12
+     - proved in 233 s. Induction fails at depth 12
    * - ``hit``
      - full design
      - ``HitPhaseBounded``, the properties and helpers of ``phases``, and
@@ -870,20 +870,19 @@ listed below.
      - ``issue`` cut free
      - ``ReadGrantFollows``, ``WriteGrantFollows``
      - abc pdr
-     - proved in 290 s (287 s of CPU) on a machine with a load of about 10
-       to 13 on 8 cores. Earlier runs of the same model took 50 s, 70 s and
-       411 s
+     - proved in 290 s. Earlier runs of the same model took 50 s, 70 s, 290 s
+       and 411 s
    * - ``order``
      - ``issue`` cut free
      - ``AgeHolderUnique``, ``GrantToOldest``, ``AheadNeverJoined``,
        ``ExpiryInOrder``, ``ExpiryOnTime``
      - abc pdr
-     - proved in 24 s
+     - proved in 9 s
    * - ``turns``
      - ``issue`` cut free
      - ``ReadTurnKept``, ``WriteTurnKept``
      - abc bmc3, depth 30
-     - passed in 379 s (374 s of CPU)
+     - passed in 126 s
    * - ``service``
      - full design
      - ``HolderServed``, ``IssueShape``, the properties of ``order``, and the
@@ -919,8 +918,13 @@ runs as concurrent SVA in ``make formal-sched-sim``.
    * - ``DependencySameAddress``
      - the write that a read depends on has the read's address
 
-``make formal-sched`` took 1,299 s with the tasks run one at a time, on six
-cores shared with a synthesis run.
+``make formal-sched`` took 712 s with the tasks run one at a time, on eight
+cores with a load average of about 3. An earlier run of the same target
+took 1,299 s on six cores shared with a synthesis run. In one of the two runs
+of this revision, Yosys stopped in the ``cover`` task while it prepared the
+model, and the target failed. Valgrind finds five reads of uninitialized
+memory in ``read_slang`` and ``prep`` on the harness of this revision and on
+the one before it, so this crash can recur at random.
 
 The bounded ``turns`` check can fail only after the other queue has taken its
 fourth grant in one interval. On the cut model that count is first reached at

@@ -57,6 +57,11 @@ lint-%:
 # Elaboration: Yosys reads the whole design and checks structure
 # -----------------------------------------------------------------------------
 
+# Yosys and its slang front end crash now and then when they run threads on a
+# loaded machine (a segfault in about one run of thirty, with twelve runs side
+# by side), so elaboration and the proofs run them on one thread
+elab-% formal-sched formal-sched-service formal-sched-narrow formal-timing: export YOSYS_MAX_THREADS := 1
+
 elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:

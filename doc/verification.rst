@@ -1034,12 +1034,15 @@ runs as concurrent SVA in ``make formal-sched-sim``.
      - the write that a read depends on has the read's address
 
 ``make formal-sched`` took 712 s with the tasks run one at a time, on eight
-cores with a load average of about 3. An earlier run of the same target
-took 1,299 s on six cores shared with a synthesis run. In one of the two runs
-of this revision, Yosys stopped in the ``cover`` task while it prepared the
-model, and the target failed. Valgrind finds five reads of uninitialized
-memory in ``read_slang`` and ``prep`` on the harness of this revision and on
-the one before it, so this crash can recur at random.
+cores with a load average of about 3.
+
+Yosys and its slang front end run on one thread in every proof
+(``YOSYS_MAX_THREADS=1`` and ``read_slang --threads 1``), because with
+threads Yosys crashed now and then while it prepared a model on a loaded
+machine. With twelve preparations of the ``order`` model side by side, 9 of
+280 runs crashed with threads and none of 240 on one thread. Valgrind also
+reports reads of uninitialized memory in ``SigSpec::extract`` after
+``read_slang`` and ``opt_clean``, which have not been traced further.
 
 The bounded ``turns`` check can fail only after the other queue has taken its
 fourth grant in one interval. On the cut model that count is first reached at

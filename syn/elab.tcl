@@ -8,7 +8,7 @@ if {[info exists ::env(PDC_PARAMS)]} {
 }
 
 # Read and elaborate
-yosys read_slang -f $::env(PDC_ROOT)/rtl/pdc.f --top pdc_top {*}$params
+yosys read_slang --threads 1 -f $::env(PDC_ROOT)/rtl/pdc.f --top pdc_top {*}$params
 yosys hierarchy -check -top pdc_top
 yosys proc
 yosys flatten

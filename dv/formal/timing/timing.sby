@@ -20,11 +20,11 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-r1: read_slang -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=1
-r2: read_slang -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=2
-x8: read_slang -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=1 -G DEVICE_WIDTH=8
-r1_set2: read_slang -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=1 -G TIMING_SET=2
-r2_set2: read_slang -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=2 -G TIMING_SET=2
+r1: read_slang --threads 1 -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=1
+r2: read_slang --threads 1 -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=2
+x8: read_slang --threads 1 -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=1 -G DEVICE_WIDTH=8
+r1_set2: read_slang --threads 1 -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=1 -G TIMING_SET=2
+r2_set2: read_slang --threads 1 -D PDC_ASSERT_ON -D FORMAL -I . pdc_pkg.sv pdc_timing_pkg.sv pdc_timing_count.sv pdc_timing_bank.sv pdc_timing_rank.sv pdc_timing_mask.sv pdc_timing_hold.sv pdc_timing.sv pdc_timing_props.sv pdc_timing_fv.sv --top pdc_timing_fv -G RANKS=2 -G TIMING_SET=2
 prep -top pdc_timing_fv
 flatten
 wreduce

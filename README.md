@@ -320,12 +320,11 @@ with its reason.
 - `ID_WIDTH`, `BUFFER_LINES` and `MERGE_SLOTS` are linted and tested at the
   top level only at their defaults and at their smallest values
   (`dq16_id1_b4`, ten tests). Only the datapath bench runs two merge slots.
-- Yosys's slang front end reads uninitialized memory (valgrind) in nested
-  `if` statements of `pdc_maint` and `pdc_axi_port`. A read of that kind in
-  the age harness once ended in a Yosys crash in `make formal-sched`, and the
-  harness has been written to read clean. The RTL has not been changed for it,
-  because no crash or netlist fault has been seen from it, and the
-  `make gate` netlist passes.
+- Yosys crashes now and then when it runs threads on a loaded machine, so
+  `make elab` and the proofs run it on one thread ("Plasencia-DDRC
+  Verification Plan", section 4.6). `make synth` and `make gate` keep the
+  flow's threads. Valgrind also reports reads of uninitialized memory inside
+  Yosys on the RTL and the harnesses, which have not been traced further.
 - The `layout` build is laid out unit by unit, so the paths between units are
   timed only against the port delays of `make synth`, and the routed netlists
   have not been simulated. `make gate` runs the synthesized netlist.

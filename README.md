@@ -159,9 +159,9 @@ the tests, proofs and settings behind them.
 | Line, branch and cover point coverage         | lines 2,770 of 2,800 (98.9 percent), branches 813 of 818 (99.4 percent) with the listed exclusions, 93 cover point and exclusion checks passed                                                                            | `make coverage`                                                                                        |
 | Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                                          | `make mutants`                                                                                         |
 | Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8 at one timing set, and on x16 with one and two ranks at a second set                                                                                   | `make formal-timing`                                                                                   |
-| Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30, all in 1,299 s                    | `make formal-sched`                                                                                    |
+| Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30, all in 712 s                    | `make formal-sched`                                                                                    |
 | Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                                                | `make formal-sched-service`                                                                            |
-| Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each) and on two directed patterns, longest wait 95 clocks against the composed bound of 800                                                  | `make formal-sched-sim`                                                                                |
+| Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each), on two directed patterns and on one seeded run, longest wait 95 clocks against the composed bound of 860                                                  | `make formal-sched-sim`                                                                                |
 | Lint and elaboration                          | passed on every build                                                                                                                                                                                                     | `make lint`, `make elab`                                                                               |
 | Murphi models                                 | no error in ten runs of 180,349 to 4,376,941 states, and each of 18 planted faults gives a counterexample                                                                                                            | `make model`                                                                                           |
 
@@ -252,16 +252,18 @@ with its reason.
 - Stage 1 of the scheduler picks among a whole queue in one clock and is the
   deepest logic of the block. It is not split, because that would change the
   pipeline clocks of the microarchitecture.
-- The age bound of 800 clocks at queue depth 4 is composed from local
+- The age bound of 860 clocks at queue depth 4 is composed from local
   properties by a written argument and checked whole only in simulation
   ("Plasencia-DDRC Verification Plan", sections 4.5 and 4.6).
-- Of those properties, `HitPhaseBounded` (20 of the 36 clocks of a holder's
-  service) is not proved, because k-induction ends in an induction
-  counterexample whose reachability has not been decided.
+- Of those properties, `HitPhaseBounded` (23 of the 39 clocks of a holder's
+  service) is not proved, because k-induction of depth 24 did not end within
+  its 15-minute time-out. `make formal-sched-sim` holds it on random traffic,
+  with 22 clocks reached.
 - `ReadTurnKept` and `WriteTurnKept` are checked to depth 30 only, because
   abc pdr did not finish them in 15 minutes.
-- The planted bug of the holder's PRE makes the `phases` induction fail, but
-  its base case was stopped before it gave a counterexample from reset.
+- The planted bug of the holder's PRE gives a counterexample from reset only
+  in the bounded one-bank check (`make formal-sched-narrow`, depth 24), which
+  is outside CI. The `phases` base case gives none at depth 14.
 - The age harness leaves out real-time reads, maintenance, merges, a second
   rank and read FIFO back-pressure, which the scheduler bench and the
   top-level tests cover instead ("Plasencia-DDRC Verification Plan",

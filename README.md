@@ -57,14 +57,14 @@ every DQ width, device width, rank count and port count, queue depths of 8,
 16, 24 and 32, and the smallest ID width, buffer depth and merge slot count.
 The `layout` build is the reduced build of `make pnr` and `make gate`.
 
-| Build         | DQ  | Device | Ranks | Queue depth | Ports | ID width | Buffer lines | Merge slots |
-|---------------|-----|--------|-------|-------------|-------|----------|--------------|-------------|
-| `default`     | 64  | x16    | 1     | 32          | 4     | 4        | 32           | 4           |
-| `dq32_x8_r2`  | 32  | x8     | 2     | 16          | 2     | 4        | 32           | 4           |
-| `dq16_r2_p1`  | 16  | x16    | 2     | 8           | 1     | 4        | 32           | 4           |
-| `dq16_x8_d24` | 16  | x8     | 1     | 24          | 3     | 4        | 32           | 4           |
-| `dq16_id1_b4` | 16  | x16    | 1     | 8           | 2     | 1        | 4            | 1           |
-| `layout`      | 16  | x16    | 1     | 8           | 2     | 4        | 32           | 4           |
+| Build         | DQ | Device | Ranks | Queue depth | Ports | ID width | Buffer lines | Merge slots |
+|---------------|----|--------|-------|-------------|-------|----------|--------------|-------------|
+| `default`     | 64 | x16    | 1     | 32          | 4     | 4        | 32           | 4           |
+| `dq32_x8_r2`  | 32 | x8     | 2     | 16          | 2     | 4        | 32           | 4           |
+| `dq16_r2_p1`  | 16 | x16    | 2     | 8           | 1     | 4        | 32           | 4           |
+| `dq16_x8_d24` | 16 | x8     | 1     | 24          | 3     | 4        | 32           | 4           |
+| `dq16_id1_b4` | 16 | x16    | 1     | 8           | 2     | 1        | 4            | 1           |
+| `layout`      | 16 | x16    | 1     | 8           | 2     | 4        | 32           | 4           |
 
 3. Running
 ----------
@@ -152,18 +152,18 @@ pins of the testbench, on seed 1 of the default build unless stated.
 The sign-off checks are listed below. "Plasencia-DDRC Verification Plan" gives
 the tests, proofs and settings behind them.
 
-| Check                                         | Result                                                                                                                                                                                                                    | Target                                                                                                 |
-|-----------------------------------------------|---------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|--------------------------------------------------------------------------------------------------------|
-| CI time on eight and on two cores             | eight cores: `ci: 5 passed, 0 failed` in 19.1 minutes (coverage 1,060 s, formal 1,143 s, mutants 834 s side by side). Two cores (`taskset -c 0,1`): 67.4 minutes, in a run made before the `phases` task of the age proof | `.ci/run`                                                                                              |
-| Unit benches and top-level tests, every build | 19 unit bench builds and 147 top-level runs passed, `be_wait_order` failed as listed                                                                                                                                      | `make coverage`                                                                                        |
-| Line, branch and cover point coverage         | lines 2,770 of 2,800 (98.9 percent), branches 813 of 818 (99.4 percent) with the listed exclusions, 93 cover point and exclusion checks passed                                                                            | `make coverage`                                                                                        |
-| Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                                          | `make mutants`                                                                                         |
-| Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8 at one timing set, and on x16 with one and two ranks at a second set                                                                                   | `make formal-timing`                                                                                   |
-| Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30, all in 712 s                    | `make formal-sched`                                                                                    |
-| Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                                                | `make formal-sched-service`                                                                            |
-| Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each), on two directed patterns and on one seeded run, longest wait 95 clocks against the composed bound of 860                                                  | `make formal-sched-sim`                                                                                |
-| Lint and elaboration                          | passed on every build                                                                                                                                                                                                     | `make lint`, `make elab`                                                                               |
-| Murphi models                                 | no error in ten runs of 180,349 to 4,376,941 states, and each of 18 planted faults gives a counterexample                                                                                                            | `make model`                                                                                           |
+| Check                                         | Result                                                                                                                                                                                                                    | Target                      |
+|-----------------------------------------------|---------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|-----------------------------|
+| CI time on eight and on two cores             | eight cores: `ci: 5 passed, 0 failed` in 19.1 minutes (coverage 1,060 s, formal 1,143 s, mutants 834 s side by side). Two cores (`taskset -c 0,1`): 67.4 minutes, in a run made before the `phases` task of the age proof | `.ci/run`                   |
+| Unit benches and top-level tests, every build | 19 unit bench builds and 147 top-level runs passed, `be_wait_order` failed as listed                                                                                                                                      | `make coverage`             |
+| Line, branch and cover point coverage         | lines 2,770 of 2,800 (98.9 percent), branches 813 of 818 (99.4 percent) with the listed exclusions, 93 cover point and exclusion checks passed                                                                            | `make coverage`             |
+| Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                                          | `make mutants`              |
+| Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8 at one timing set, and on x16 with one and two ranks at a second set                                                                                | `make formal-timing`        |
+| Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30, all in 712 s                      | `make formal-sched`         |
+| Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                                                | `make formal-sched-service` |
+| Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each), on two directed patterns and on one seeded run, longest wait 95 clocks against the composed bound of 860                               | `make formal-sched-sim`     |
+| Lint and elaboration                          | passed on every build                                                                                                                                                                                                     | `make lint`, `make elab`    |
+| Murphi models                                 | no error in ten runs of 180,349 to 4,376,941 states, and each of 18 planted faults gives a counterexample                                                                                                                 | `make model`                |
 
 7. Synthesis
 ------------
@@ -199,17 +199,17 @@ read and write halves. A unit fails on negative slack, an unrouted net, a
 router DRC violation or a report that cannot be read. The units are listed
 below, with slack in ps.
 
-| Unit              | Cells        | Area (um2) | WC setup | WC hold | BC setup | BC hold | Nets routed      | DRC |
-|-------------------|--------------|------------|----------|---------|----------|---------|------------------|-----|
-| `pdc_map_arb`     | 1,521        | 184.9      | +507     | +7      | +829     | +24     | 1,676 of 1,676   | 0   |
-| `pdc_maint`       | 2,309        | 264.7      | +937     | +4      | +1,251   | +22     | 2,521 of 2,521   | 0   |
-| `pdc_csr`         | 4,709        | 539.9      | +731     | +5      | +1,057   | +12     | 4,920 of 4,920   | 0   |
-| `pdc_dfi`         | 7,337        | 934.3      | +936     | +3      | +1,039   | +8      | 7,728 of 7,728   | 0   |
-| `pdc_datapath`    | 5,290        | 701.5      | +670     | +13     | +911     | +19     | 5,500 of 5,500   | 0   |
-| `pdc_timing`      | 9,367        | 1,216.1    | +683     | +13     | +911     | +14     | 9,572 of 9,572   | 0   |
-| `pdc_sched`       | 35,967       | 4,042.7    | +194     | +46     | +692     | +29     | 36,461 of 36,461 | 0   |
-| `pdc_axi_port_rd` | 26,014       | 3,987.2    | +65      | +72     | +860     | +9      | 26,122 of 26,122 | 0   |
-| `pdc_axi_port_wr` | 28,711       | 4,527.9    | +57      | +74     | +785     | +13     | 28,783 of 28,783 | 0   |
+| Unit              | Cells  | Area (um2) | WC setup | WC hold | BC setup | BC hold | Nets routed      | DRC |
+|-------------------|--------|------------|----------|---------|----------|---------|------------------|-----|
+| `pdc_map_arb`     | 1,521  | 184.9      | +507     | +7      | +829     | +24     | 1,676 of 1,676   | 0   |
+| `pdc_maint`       | 2,309  | 264.7      | +937     | +4      | +1,251   | +22     | 2,521 of 2,521   | 0   |
+| `pdc_csr`         | 4,709  | 539.9      | +731     | +5      | +1,057   | +12     | 4,920 of 4,920   | 0   |
+| `pdc_dfi`         | 7,337  | 934.3      | +936     | +3      | +1,039   | +8      | 7,728 of 7,728   | 0   |
+| `pdc_datapath`    | 5,290  | 701.5      | +670     | +13     | +911     | +19     | 5,500 of 5,500   | 0   |
+| `pdc_timing`      | 9,367  | 1,216.1    | +683     | +13     | +911     | +14     | 9,572 of 9,572   | 0   |
+| `pdc_sched`       | 35,967 | 4,042.7    | +194     | +46     | +692     | +29     | 36,461 of 36,461 | 0   |
+| `pdc_axi_port_rd` | 26,014 | 3,987.2    | +65      | +72     | +860     | +9      | 26,122 of 26,122 | 0   |
+| `pdc_axi_port_wr` | 28,711 | 4,527.9    | +57      | +74     | +785     | +13     | 28,783 of 28,783 | 0   |
 
 Every unit closes. The areas of `pdc_axi_port_rd` and `pdc_axi_port_wr`
 include their two buffer macros each. The build has not been laid out whole.

@@ -1099,7 +1099,7 @@ harness with one bound lowered below its derivation.
        holder ten clocks in the miss phase. Its base case was stopped before
        it ended. ``narrow``: counterexample to ``MissPhaseBounded`` from reset
        at step 20 in 21 s. ``make formal-sched-sim`` fails
-       ``MissPhaseBounded`` at 37,695 ns
+       ``MissPhaseBounded`` at 37,695 ps of simulation time
    * - ``HitPhase`` at its first derivation, ``pdc_sched_fv_pkg.sv``
      - ``localparam int unsigned HitPhase = 1 + 4 * TurnLength + 3 * TurnLength + 1;``
      - ``localparam int unsigned HitPhase = 20;``

@@ -1331,7 +1331,7 @@ results.
      - Result
      - Target
    * - Top-level runs of the four test lists on the five builds
-     - 147 passed, 0 failed, ``be_wait_order`` failed as listed
+     - 160 passed, 0 failed, ``be_wait_order`` failed as listed
      - ``make coverage``
    * - Unit testbenches, every build
      - 19 passed, 0 failed

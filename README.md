@@ -155,7 +155,7 @@ the tests, proofs and settings behind them.
 | Check                                         | Result                                                                                                                                                                                                                    | Target                      |
 |-----------------------------------------------|---------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|-----------------------------|
 | CI time on eight and on two cores             | eight cores: `ci: 5 passed, 0 failed` in 19.1 minutes (coverage 1,060 s, formal 1,143 s, mutants 834 s side by side). Two cores (`taskset -c 0,1`): 67.4 minutes, in a run made before the `phases` task of the age proof | `.ci/run`                   |
-| Unit benches and top-level tests, every build | 19 unit bench builds and 147 top-level runs passed, `be_wait_order` failed as listed                                                                                                                                      | `make coverage`             |
+| Unit benches and top-level tests, every build | 19 unit bench builds and 160 top-level runs passed, `be_wait_order` failed as listed                                                                                                                                      | `make coverage`             |
 | Line, branch and cover point coverage         | lines 2,770 of 2,800 (98.9 percent), branches 813 of 818 (99.4 percent) with the listed exclusions, 93 cover point and exclusion checks passed                                                                            | `make coverage`             |
 | Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                                          | `make mutants`              |
 | Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8 at one timing set, and on x16 with one and two ranks at a second set                                                                                | `make formal-timing`        |

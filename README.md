@@ -152,18 +152,18 @@ pins of the testbench, on seed 1 of the default build unless stated.
 The sign-off checks are listed below. "Plasencia-DDRC Verification Plan" gives
 the tests, proofs and settings behind them.
 
-| Check                                         | Result                                                                                                                                                                                                                    | Target                      |
-|-----------------------------------------------|---------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|-----------------------------|
-| CI time on eight and on two cores             | eight cores: `ci: 5 passed, 0 failed` in 19.1 minutes (coverage 1,060 s, formal 1,143 s, mutants 834 s side by side). Two cores (`taskset -c 0,1`): 67.4 minutes, in a run made before the `phases` task of the age proof | `.ci/run`                   |
-| Unit benches and top-level tests, every build | 19 unit bench builds and 160 top-level runs passed, `be_wait_order` failed as listed                                                                                                                                      | `make coverage`             |
-| Line, branch and cover point coverage         | lines 2,770 of 2,800 (98.9 percent), branches 813 of 818 (99.4 percent) with the listed exclusions, 93 cover point and exclusion checks passed                                                                            | `make coverage`             |
-| Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                                          | `make mutants`              |
-| Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8 at one timing set, and on x16 with one and two ranks at a second set                                                                                | `make formal-timing`        |
-| Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30, all in 712 s                      | `make formal-sched`         |
-| Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                                                | `make formal-sched-service` |
-| Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each), on two directed patterns and on one seeded run, longest wait 95 clocks against the composed bound of 860                               | `make formal-sched-sim`     |
-| Lint and elaboration                          | passed on every build                                                                                                                                                                                                     | `make lint`, `make elab`    |
-| Murphi models                                 | no error in ten runs of 180,349 to 4,376,941 states, and each of 18 planted faults gives a counterexample                                                                                                                 | `make model`                |
+| Check                                         | Result                                                                                                                                                                                                                                                                                                                              | Target                      |
+|-----------------------------------------------|-------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|-----------------------------|
+| CI time on six and on two cores               | six cores (`taskset -c 2-7`): `ci: 5 passed, 0 failed` in 15.7 minutes (coverage 944 s, formal 900 s, mutants 709 s side by side). Two cores (`taskset -c 0,1`, beside the six-core run for its first 16 minutes): `ci: 5 passed, 0 failed` in 42.2 minutes (coverage 2,371 s, formal 1,622 s, mutants 907 s, longest mutant 101 s) | `.ci/run`                   |
+| Unit benches and top-level tests, every build | 19 unit bench builds and 160 top-level runs passed, `be_wait_order` failed as listed                                                                                                                                                                                                                                                | `make coverage`             |
+| Line, branch and cover point coverage         | lines 2,770 of 2,800 (98.9 percent), branches 813 of 818 (99.4 percent) with the listed exclusions, 93 cover point and exclusion checks passed                                                                                                                                                                                      | `make coverage`             |
+| Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                                                                                                                                                    | `make mutants`              |
+| Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8 at one timing set, and on x16 with one and two ranks at a second set                                                                                                                                                                                          | `make formal-timing`        |
+| Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30, all in 712 s                                                                                                                                | `make formal-sched`         |
+| Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                                                                                                                                                          | `make formal-sched-service` |
+| Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each), on two directed patterns and on one seeded run, longest wait 95 clocks against the composed bound of 860                                                                                                                                         | `make formal-sched-sim`     |
+| Lint and elaboration                          | passed on every build                                                                                                                                                                                                                                                                                                               | `make lint`, `make elab`    |
+| Murphi models                                 | no error in ten runs of 180,349 to 4,376,941 states, and each of 18 planted faults gives a counterexample                                                                                                                                                                                                                           | `make model`                |
 
 7. Synthesis
 ------------
@@ -316,9 +316,8 @@ with its reason.
 - `pdc_maint.sv`, `pdc_dfi.sv`, `pdc_axi_port_wr.sv`, `pdc_sched.sv`,
   `pdc_map_arb.sv`, `pdc_csr.sv` and `pdc_sched_queue.sv` are 608 to 701 lines,
   at the split guideline of about 600 lines of logic.
-- `.ci/run` takes 67 minutes on two cores, over the half-hour aim but inside
-  the 120-minute limit. That figure predates the `phases` task of the age
-  proof, which adds about 12 minutes of CPU to the formal step.
+- `.ci/run` takes 42 minutes on two cores, over the half-hour aim but inside
+  the 120-minute limit.
 - `ID_WIDTH`, `BUFFER_LINES` and `MERGE_SLOTS` are linted and tested at the
   top level only at their defaults and at their smallest values
   (`dq16_id1_b4`, ten tests). Only the datapath bench runs two merge slots.

@@ -648,7 +648,7 @@ package pdc_tb_cfg_tests_pkg;
       $display(
           "be_wait: %s limits (read %0d, write %0d): worst read wait %0d clocks, worst write wait %0d clocks, %0d reads and %0d writes timed, real-time max %0d (limit %0d), %0d refreshes",
           label, read_limit, write_limit, read_worst, write_worst, reads_timed, writes_timed,
-          rt_max, Bound, refreshes);
+          rt_max, RtBound, refreshes);
       reads_split = {
         part_text("AR held"), ", ", part_text("AR to READ"), ", ", part_text("READ to last beat")
       };
@@ -674,12 +674,12 @@ package pdc_tb_cfg_tests_pkg;
                  label,
                  overtaken
                  ));
-      if (rt_max > Bound)
+      if (rt_max > RtBound)
         tb_error($sformatf(
                  "%s limits: real-time read latency %0d above the bound of %0d clocks",
                  label,
                  rt_max,
-                 Bound
+                 RtBound
                  ));
       if (refreshes < 4) tb_error($sformatf("%s limits: only %0d refreshes", label, refreshes));
       if (unmatched != 0)
@@ -1299,7 +1299,7 @@ package pdc_tb_cfg_tests_pkg;
     virtual task run();
       int unsigned refreshes;
       int unsigned rt_max;
-      int unsigned rt_bound = test_target2::Bound;
+      int unsigned rt_bound = RtBound;
 
       if (build.ports < 2) begin
         tb_error("rt_bank_stream needs two ports");

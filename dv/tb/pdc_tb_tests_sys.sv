@@ -210,6 +210,29 @@ package pdc_tb_sys_tests_pkg;
                     "STATUS.%s not %0d after %0d clocks", name, value, limit), status, reached);
     endtask
 
+    // Worst real-time read latency against the bound, from the scoreboard and
+    // from the statistics registers of port 0, which must agree
+    task check_rt_latency(string label, string detail = "");
+      bit [31:0] lat_max;
+      bit [31:0] count;
+
+      env.reg_read("PORT0_RD_LAT_MAX", lat_max);
+      env.reg_read("PORT0_RD_COUNT", count);
+      $display("%s: rt_read_latency max %0d clocks (limit %0d), PORT_RD_LAT_MAX %0d, %0d reads%s",
+               label, env.scoreboard.stats[0].latency_max, RtBound, lat_max,
+               env.scoreboard.stats[0].count, detail);
+      if (env.scoreboard.stats[0].latency_max > RtBound || lat_max > RtBound)
+        tb_error($sformatf("real-time read latency above the bound of %0d clocks", RtBound));
+      if (lat_max != env.scoreboard.stats[0].latency_max || count != env.scoreboard.stats[0].count)
+        tb_error($sformatf(
+                 "port 0 statistics max %0d count %0d, measured %0d %0d",
+                 lat_max,
+                 count,
+                 env.scoreboard.stats[0].latency_max,
+                 env.scoreboard.stats[0].count
+                 ));
+    endtask
+
     task mode_register_write(int unsigned index, int unsigned value);
       bit              [31:0] data;
       bit                     reached;
@@ -508,8 +531,6 @@ package pdc_tb_sys_tests_pkg;
   // ===========================================================================
 
   class test_target2 extends pdc_tb_sys_test;
-    localparam int unsigned Bound = RtBound;
-
     bit merge;
 
     function new(pdc_tb_env env, bit merge = 0);
@@ -575,11 +596,9 @@ package pdc_tb_sys_tests_pkg;
     endtask
 
     virtual task run();
-      string                  label;
-      bit              [31:0] lat_max;
-      bit              [31:0] count;
-      longint unsigned        started;
-      int unsigned            refreshes;
+      string           label;
+      longint unsigned started;
+      int unsigned     refreshes;
 
       phy_read_at_bound();
       start_up(1, 1);
@@ -590,22 +609,7 @@ package pdc_tb_sys_tests_pkg;
       saturate(started, refreshes);
 
       label = merge ? string'("target2_rmw") : string'("target2");
-      env.reg_read("PORT0_RD_LAT_MAX", lat_max);
-      env.reg_read("PORT0_RD_COUNT", count);
-      $display(
-          "%s: rt_read_latency max %0d clocks (limit %0d), PORT_RD_LAT_MAX %0d, %0d reads, %0d refreshes, %0d clocks",
-          label, env.scoreboard.stats[0].latency_max, Bound, lat_max,
-          env.scoreboard.stats[0].count, refreshes, cycle - started);
-      if (env.scoreboard.stats[0].latency_max > Bound || lat_max > Bound)
-        tb_error($sformatf("real-time read latency above the bound of %0d clocks", Bound));
-      if (lat_max != env.scoreboard.stats[0].latency_max || count != env.scoreboard.stats[0].count)
-        tb_error($sformatf(
-                 "port 0 statistics max %0d count %0d, measured %0d %0d",
-                 lat_max,
-                 count,
-                 env.scoreboard.stats[0].latency_max,
-                 env.scoreboard.stats[0].count
-                 ));
+      check_rt_latency(label, $sformatf(", %0d refreshes, %0d clocks", refreshes, cycle - started));
       if (refreshes < 4) tb_error($sformatf("only %0d refreshes under traffic", refreshes));
     endtask
   endclass
@@ -1311,19 +1315,17 @@ package pdc_tb_sys_tests_pkg;
     endtask
 
     virtual task run();
-      bit              [31:0] lat_max;
-      bit              [31:0] count;
-      int unsigned            first_tick;
-      int unsigned            trials;
-      int unsigned            ras;
-      int unsigned            hits               [int unsigned];
-      int unsigned            refreshes          [int unsigned];
-      longint unsigned        hit_gap_min = '1;
-      longint unsigned        hit_gap_max = 0;
-      longint unsigned        prea_gap_min = '1;
-      longint unsigned        prea_late_min = '1;
-      int unsigned            last_act_offsets   [int];
-      int unsigned            trigger_offsets    [int];
+      int unsigned     first_tick;
+      int unsigned     trials;
+      int unsigned     ras;
+      int unsigned     hits               [int unsigned];
+      int unsigned     refreshes          [int unsigned];
+      longint unsigned hit_gap_min = '1;
+      longint unsigned hit_gap_max = 0;
+      longint unsigned prea_gap_min = '1;
+      longint unsigned prea_late_min = '1;
+      int unsigned     last_act_offsets   [int];
+      int unsigned     trigger_offsets    [int];
 
       env.overrides["T_REFI"]        = RefreshPeriod;
       env.overrides["REF_POSTPONE"]  = 1;
@@ -1480,21 +1482,7 @@ package pdc_tb_sys_tests_pkg;
           hit_gap_min, hit_gap_max, prea_gap_min, ras, pdc_ddr4_pkg::model_log().count("tRAS"));
       $display("ref_after_act: PREA at least %0d clocks after the due clock", prea_late_min);
 
-      env.reg_read("PORT0_RD_LAT_MAX", lat_max);
-      env.reg_read("PORT0_RD_COUNT", count);
-      $display(
-          "ref_after_act: rt_read_latency max %0d clocks (limit %0d), PORT_RD_LAT_MAX %0d, %0d reads",
-          env.scoreboard.stats[0].latency_max, RtBound, lat_max, env.scoreboard.stats[0].count);
-      if (env.scoreboard.stats[0].latency_max > RtBound || lat_max > RtBound)
-        tb_error($sformatf("real-time read latency above the bound of %0d clocks", RtBound));
-      if (lat_max != env.scoreboard.stats[0].latency_max || count != env.scoreboard.stats[0].count)
-        tb_error($sformatf(
-                 "port 0 statistics max %0d count %0d, measured %0d %0d",
-                 lat_max,
-                 count,
-                 env.scoreboard.stats[0].latency_max,
-                 env.scoreboard.stats[0].count
-                 ));
+      check_rt_latency("ref_after_act");
     endtask
   endclass
 

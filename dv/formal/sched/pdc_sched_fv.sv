@@ -97,8 +97,8 @@ module pdc_sched_fv
   end
 
   // Built apart and assigned whole, because the slang front end of Yosys
-  // reads uninitialized memory for a struct built field by field in a loop,
-  // which crashed a later pass at random
+  // reads uninitialized memory (valgrind) for a struct built field by field
+  // in a loop
   logic [3:0][BankIds-1:0][Phases-1:0] legal_cmd;
 
   always_comb begin

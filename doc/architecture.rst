@@ -695,11 +695,16 @@ of 80 clocks and one turn with its turnarounds (1,264 clocks). The worst
 write wait it printed is 148 clocks on seeds 1 to 3 of the default build.
 
 With DM off, a partial write first issues a merge READ into a free merge slot,
-in either mode, then its WRITE once the old data is in the slot. A write of
-the top class may take a filled slot from any write outside the top class,
-whatever its age, and that write repeats its merge READ later. The owner's
-class is the one it had in the previous clock, so an owner that has just
-joined the top class can still lose its slot once.
+in either mode, then its WRITE once the old data is in the slot. A write that
+holds a bank reservation, or that a reservation holder depends on, may take a
+filled slot from any other write, whatever its age or class, and that write
+repeats its merge READ later. These privileged writes never take a slot from
+one another, so two of them cannot trade a slot without end, and each of them
+owns its bank, so it can always issue its WRITE. Other writes of the top class
+wait for a free slot. Protecting every write of the top class would deadlock
+once all slots belong to writes whose rows another holder keeps closed. The
+owner's privilege is the one it had in the previous clock, so an owner that
+has just become privileged can still lose its slot once.
 
 6. Timing tracker
 =================

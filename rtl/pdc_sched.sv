@@ -99,7 +99,7 @@ module pdc_sched
   logic        [  QUEUE_DEPTH-1:0]                  wr_hit_ready;
   logic        [  QUEUE_DEPTH-1:0]                  wr_hit_merge;
   logic        [  QUEUE_DEPTH-1:0]                  wr_merge_need;
-  logic        [  QUEUE_DEPTH-1:0]                  wr_top;
+  logic        [  QUEUE_DEPTH-1:0]                  wr_privileged;
   logic        [  QUEUE_DEPTH-1:0]                  wr_key_match;
   logic        [  QUEUE_DEPTH-1:0]                  wr_lookup_match;
   // Read by assertions only
@@ -324,7 +324,7 @@ module pdc_sched
       .hit_ready_o       (rd_hit_ready),
       .hit_merge_o       (),
       .merge_need_o      (),
-      .top_o             (),
+      .privileged_o      (),
       .rt_o              (rd_rt),
       .rt_eligible_o     (rt_eligible),
       .expired_eligible_o(rd_expired),
@@ -384,7 +384,7 @@ module pdc_sched
       .hit_ready_o       (wr_hit_ready),
       .hit_merge_o       (wr_hit_merge),
       .merge_need_o      (wr_merge_need),
-      .top_o             (wr_top),
+      .privileged_o      (wr_privileged),
       .rt_o              (),
       .rt_eligible_o     (),
       .expired_eligible_o(wr_expired),
@@ -456,7 +456,7 @@ module pdc_sched
       .merge_filled_slot_i(merge_filled_slot_i),
       .merge_free_i       (merge_free_i),
       .merge_free_slot_i  (merge_free_slot_i),
-      .wr_top_i           (wr_top),
+      .wr_privileged_i    (wr_privileged),
       .state_o            (slot_state),
       .base_free_o        (slot_base_free),
       .base_displace_o    (slot_base_displace),

@@ -21,8 +21,8 @@ module pdc_sched_merge
     input logic                     merge_free_i,
     input logic [MergeIdxWidth-1:0] merge_free_slot_i,
 
-    // Write queue entries of the top class
-    input logic [QUEUE_DEPTH-1:0] wr_top_i,
+    // Reservation holders and the writes they wait for
+    input logic [QUEUE_DEPTH-1:0] wr_privileged_i,
 
     // Slot view
     output slot_state_e [MergeSlotsMax-1:0] state_o,
@@ -40,7 +40,7 @@ slot_state_e [MergeSlotsMax-1:0] state_q;
   localparam int unsigned EntryBits = $clog2(QUEUE_DEPTH);
 
   logic [MergeSlotsMax-1:0][QueueIdxWidth-1:0] owner_q;
-  logic [MergeSlotsMax-1:0]                    owner_top_q;
+  logic [MergeSlotsMax-1:0]                    owner_privileged_q;
 
   for (genvar s = 0; s < MergeSlotsMax; s++) begin : g_slot
     if (s < MERGE_SLOTS) begin : g_used
@@ -74,21 +74,24 @@ slot_state_e [MergeSlotsMax-1:0] state_q;
 
       assign state_o[s] = state_q[s];
 
-      // The owner's class is registered, so a slot can be taken from an owner
-      // that joined the top class one clock before. The owner then repeats its
-      // merge READ, which costs time only.
+      // Only a reservation holder or the write a holder waits for may take a
+      // filled slot, and never from another one. Protecting every write of
+      // the top class instead deadlocks once all slots belong to writes whose
+      // banks another holder keeps closed. The flag is registered, so an
+      // owner that became privileged one clock before can still lose its
+      // slot once and then repeats its merge READ.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          owner_top_q[s] <= 1'b0;
+          owner_privileged_q[s] <= 1'b0;
         end else begin
-          owner_top_q[s] <= wr_top_i[owner_q[s][EntryBits-1:0]];
+          owner_privileged_q[s] <= wr_privileged_i[owner_q[s][EntryBits-1:0]];
         end
       end
 
       // Stage 1 reads the registered state, and stage 2 also sees the
       // command registered in this clock
       assign base_free_o[s]     = (state_q[s] == SLOT_FREE);
-      assign base_displace_o[s] = (state_q[s] == SLOT_FILLED) && !owner_top_q[s];
+      assign base_displace_o[s] = (state_q[s] == SLOT_FILLED) && !owner_privileged_q[s];
       assign free_o[s]          = base_free_o[s] && !read_here;
       assign displace_o[s]      = base_displace_o[s] && !read_here && !write_here;
 
@@ -100,7 +103,7 @@ slot_state_e [MergeSlotsMax-1:0] state_q;
     end else begin : g_unused
       assign state_q[s]         = SLOT_FREE;
       assign owner_q[s]         = '0;
-      assign owner_top_q[s]     = 1'b0;
+      assign owner_privileged_q[s] = 1'b0;
       assign state_o[s]         = SLOT_FREE;
       assign base_free_o[s]     = 1'b0;
       assign base_displace_o[s] = 1'b0;

@@ -30,6 +30,7 @@ package pdc_sched_pkg;
     cmd_op_e                  op;
     logic                     merge_read;
     logic                     top;
+    logic                     privileged;
     logic                     expired;
     dram_addr_t               addr;
     tag_t                     tag;

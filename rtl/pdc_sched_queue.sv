@@ -77,7 +77,7 @@ module pdc_sched_queue
     output logic [QUEUE_DEPTH-1:0]                  hit_ready_o,
     output logic [QUEUE_DEPTH-1:0]                  hit_merge_o,
     output logic [QUEUE_DEPTH-1:0]                  merge_need_o,
-    output logic [QUEUE_DEPTH-1:0]                  top_o,
+    output logic [QUEUE_DEPTH-1:0]                  privileged_o,
     output logic [QUEUE_DEPTH-1:0]                  rt_o,
 
     // Direction control
@@ -276,7 +276,7 @@ module pdc_sched_queue
       write_ok[e]        = !need_merge[e] || slot_filled;
       merge_read_need[e] = need_merge[e] && !slot_valid_q[e];
 
-      slot_ok            = slot_free_i || (top[e] && slot_displace_i);
+      slot_ok            = slot_free_i || (privileged_q[e] && slot_displace_i);
 
       // CAS readiness
       if (WRITE) begin
@@ -335,8 +335,8 @@ module pdc_sched_queue
   end
 
   assign valid_o = valid_q;
-  assign top_o   = valid_q & top;
-  assign rt_o    = WRITE ? '0 : valid_q & rt_class;
+  assign privileged_o = valid_q & privileged_q;
+  assign rt_o         = WRITE ? '0 : valid_q & rt_class;
 
   // ===========================================================================
   // Direction flags
@@ -431,6 +431,7 @@ module pdc_sched_queue
       cas_field[e].merge_read = WRITE && merge_read_need[e];
       cas_field[e].op         = (WRITE && !merge_read_need[e]) ? CMD_WR : CMD_RD;
       cas_field[e].top        = top[e];
+      cas_field[e].privileged = privileged_q[e];
       cas_field[e].expired    = expired_q[e];
       cas_field[e].addr       = req_q[e].addr;
       cas_field[e].tag        = req_q[e].tag;

@@ -175,7 +175,7 @@ module pdc_sched_stage2
       // from the registered slot state, and only the merge READs of the last
       // two clocks can have taken it since.
       if (cand.merge_read) begin
-        slot_ok = any_free || (cand.top && any_displace);
+        slot_ok = any_free || (cand.privileged && any_displace);
       end else if (cand.write && cand.tag.merge) begin
         slot_ok = !(prev_i.cas_valid && prev_i.cas_merge_read &&
                     (prev_i.cas_slot == cand.tag.merge_slot)) &&

@@ -174,7 +174,8 @@ INCR and WRAP.
 
 A FIXED burst is answered SLVERR without a memory access. Its W beats are
 consumed, a write gets one B with SLVERR, and a read gets ``arlen + 1``
-beats of zero data with SLVERR. ``ERR_STATUS.FIXED_BURST`` is set.
+beats with SLVERR and every data byte zero. ``ERR_STATUS.FIXED_BURST`` is
+set.
 
 AxLOCK is ignored, so an exclusive access is performed as a normal access and
 answered OKAY, never EXOKAY. AxCACHE, AxPROT and AxQOS are ignored.
@@ -187,8 +188,8 @@ of one ID is returned in AR order. Data of different IDs may be returned out
 of AR order and may interleave, but only at line boundaries, so the beats of
 one visit to a line are always contiguous on R. A WRAP burst that starts
 inside a line and wraps back to it visits that line twice and reads it from
-the DRAM once. In a narrow read the active byte lanes of each beat carry the
-data, and the other lanes are undefined.
+the DRAM once. In a narrow INCR or WRAP read the active byte lanes of each
+beat carry the data, and the other lanes are undefined.
 
 Each port can hold ``BUFFER_LINES`` read lines in flight. A FIXED read and
 the return visit of a WRAP read to its first line each take a buffer line of
@@ -199,10 +200,11 @@ the line on R, and stalls further lines until one completes. The return visit
 of a WRAP read to its first line is not counted again. A WRAP read that wraps
 back into its first line holds that line while it visits the next one, so
 ``RT_MAX_LINES`` is at least 2. A read line of any other port enters the read
-queue only if at least ``RT_RESERVE`` entries stay free after it. With the
-real-time class disabled, or with ``RT_PORT`` naming a port that the build
-does not have, no port is real-time and the reserve applies to every read
-line.
+queue only if at least ``RT_RESERVE`` entries stay free after it. Entries of
+real-time reads count as taken. Reads of other ports have no admission bound
+and wait while fewer entries would stay free. With the real-time class
+disabled, or with ``RT_PORT`` naming a port that the build does not have, no
+port is real-time and the reserve applies to every read line.
 
 A real-time stream holds writes back only for a bounded time. Once a write
 has passed ``WR_AGE_LIMIT``, or the write queue holds at least ``WQ_HIGH``
@@ -227,9 +229,10 @@ Each port counts completed read transactions and their latency, from the AR
 handshake to the first clock in which the last beat is valid on R. The
 count, the latency sum and the maximum latency are in the per-port registers
 of section 11. A FIXED read counts as well. The count and the sum saturate,
-and all three are cleared through ``STATS_CLEAR``. Each latency is measured
-modulo 2^16 clocks, so a read that waits longer than 65,535 clocks is
-recorded short.
+and all three are cleared through ``STATS_CLEAR``. A read that completes in
+the access clock of its port's ``STATS_CLEAR`` write is cleared with the
+rest. Each latency is measured modulo 2^16 clocks, so a read that waits
+longer than 65,535 clocks is recorded short.
 
 6. Address map
 ==============
@@ -420,7 +423,8 @@ DBI on. The PHY returns each burst as two beats in READ order, each with
 beats. A beat in clock c is taken by the owning port in clock c, and its
 RVALID rises in clock c + 1 at the earliest, or c + 2 with read DBI. Read
 data that arrives with no READ outstanding is discarded, counted in
-``UNEXPECTED_COUNT`` and sets ``ERR_STATUS.UNEXPECTED_READ``.
+``UNEXPECTED_COUNT`` and sets ``ERR_STATUS.UNEXPECTED_READ``. A READ is
+outstanding from the clock after it is on the DFI until its second beat.
 
 9.4 ODT
 -------
@@ -465,10 +469,15 @@ forced. Every refresh stops the rank's activates and column commands, issues
 PREA once it is legal and then REF. Refreshes are issued one rank at a time,
 lowest rank first. A forced refresh goes ahead of a pending self-refresh
 entry or mode-register write, even during its drain, and these go ahead of
-an idle-rank refresh. No rank ever owes more than eight refreshes.
+an idle-rank refresh. No rank ever owes more than eight refreshes. On a
+two-rank build this holds while tREFI is at least eight times
+tRP + tRFC + tZQCS.
 
-When ``CTRL.ZQCS_EN`` is set, ZQCS follows the REF that completes every
-``ZQCS_INTERVAL`` refreshes of a rank (an interval of 0 counts as 1).
+When ``CTRL.ZQCS_EN`` is set, ZQCS follows the first REF that brings the
+rank's count of refreshes since its last ZQCS to ``ZQCS_INTERVAL`` or more (an
+interval of 0 counts as 1). The count also runs while ``ZQCS_EN`` is clear. A
+ZQCL or ZQCS holds only its own rank, so the channel is not kept quiet during
+calibration.
 
 10.3 Self-refresh
 -----------------
@@ -607,8 +616,8 @@ Offset      Name           Class    Reset      Fields
                                                refresh is forced, 1 to 8
 0x0C4       REF_PULLIN     static   8          3:0 refreshes issued ahead at
                                                most, 0 to 8
-0x0C8       ZQCS_INTERVAL  static   128        7:0 refreshes per ZQCS, where 0
-                                               counts as 1
+0x0C8       ZQCS_INTERVAL  static   128        7:0 refreshes per ZQCS
+                                               (section 10.2)
 0x0D0       DFI_WRLAT      static   9          5:0 tphy_wrlat
 0x0D4       DFI_WRDATA     static   2          3:0 tphy_wrdata
 0x0D8       DFI_RDDATA_EN  static   13         5:0 trddata_en
@@ -654,7 +663,8 @@ Offset          Name             Fields
 tMOD has passed after the write to the last rank. A write of ``MRS_CMD``
 without the strobe of byte 1 updates ``INDEX`` only. An error event in the same
 clock as a write 1 to clear its ``ERR_STATUS`` bit leaves the bit set, and
-``irq_o`` follows an event by two clocks.
+``irq_o`` follows an event by two clocks. Read data in clock c with no READ
+outstanding is an event of clock c + 1.
 
 11.3 Refused accesses
 ---------------------
@@ -700,7 +710,9 @@ Figure                                    Requirement               Test
 AR handshake to ACTIVATE, idle bank       at most 3 clocks          ``target1``
 Last read beat, DFI valid to RVALID       1 clock, 2 with read DBI  ``target1``
 Data bus busy, sequential 64-byte reads   at least 90 percent of    ``target3``
-                                          clocks, one port, map
+                                          clocks, default build,
+                                          one port other than the
+                                          real-time port, map
                                           mode 1
 Worst real-time read latency              within the bound that     ``target2``
                                           the README derives from

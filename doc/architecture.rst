@@ -792,11 +792,13 @@ is forced at the postpone limit (eight with refresh disabled), and requested
 while refresh is enabled, the rank is idle and the count is above minus the
 pull-in limit. A requested refresh starts only in a clock in which its PREA is
 legal, because a pending maintenance command stops every row command of the
-scheduler and would hold the other rank's traffic for up to tRFC. SRE clears a
-positive count and keeps a credit. The tREFI timer reloads from three
-registered values, tREFI - 2, tREFI - 1 and tREFI, chosen by what is left in
-the timer at the tick, so no adder sits in front of it. The ZQCS due flag of a
-rank is registered and is computed ahead for each next count.
+scheduler and would hold the other rank's traffic for up to tRFC. A rank
+counts ticks until its CKE register falls at SRE, and a credit it holds then
+is kept through self-refresh. The tREFI timer runs until the last rank's CKE
+falls and restarts after the last SRX. It reloads from three registered
+values, tREFI - 2, tREFI - 1 and tREFI, chosen by what is left in the timer at
+the tick, so no adder sits in front of it. The ZQCS due flag of a rank is
+registered and is computed ahead for each next count.
 
 In the run state a forced refresh goes ahead of a quiesce, and a quiesce
 ahead of an idle-rank refresh. A forced refresh is also taken during the
@@ -804,6 +806,43 @@ drain of a quiesce. The drain waits for ``queues_empty_o`` and the in-flight
 read FIFO only after a guard of seven clocks, because a line whose split has
 begun is still being written into the queue and the flags are registered
 (section 4.3).
+
+The self-refresh entry starts once the drain has ended and every rank has
+taken its PREA. It then finishes one rank at a time, lowest first. In every
+clock in which no command of the entry is pending, the sequencer looks again
+at ``SR_REQ``, the rank's count and its ZQCS flag, and picks at most one
+command. ZQCS comes first when the rank's last REF completed a ZQCS interval,
+then REF while the rank owes a refresh, then SRE. A command is picked only in
+a clock in which the tracker answers it legal on either phase. Nothing else
+issues during the entry, so it is still legal on the maintenance phase in the
+next clock, and the scheduler takes it there. The waits for tRP, tRFC and
+tZQCS are therefore spent before the choice, never in the scheduler. After
+the rank's SRE the sequencer moves to the next rank, and after the last it
+sets ``SR_ACTIVE``.
+
+If ``SR_REQ`` is clear while rank 0 has not taken SRE, the entry is
+abandoned. The ranks are unblocked and admission restarts, and the command
+already taken completes. The same check is made when each quiesce PREA is
+accepted. An abandoned entry drops a ZQCS that was still waiting for the tRFC
+of its REF, and that ZQCS follows the rank's next REF instead.
+
+The clocks from the choice of an SRE to the stop of the rank's count are
+listed below.
+
+=====  ===========================================================
+Clock  Step
+=====  ===========================================================
+t      SRE chosen
+t + 1  SRE taken by the scheduler
+t + 2  SRE on the DFI and accepted by the sequencer
+t + 3  CKE register low, the rank counts no more ticks
+=====  ===========================================================
+
+A tick in clocks t to t + 2 would be owed at SRE or counted after it, so SRE
+is not chosen while the timer holds six memory clocks or fewer. The sequencer
+waits for the tick, which then makes a refresh owed or uses up a credit, so
+no rank owes a refresh when its count stops. A rank in self-refresh counts no
+ticks while a later rank finishes its entry.
 
 8. Budgets
 ==========

@@ -68,7 +68,6 @@ module pdc_maint
     StDrain,
     StQuiescePrea,
     StSrRef,
-    StSre,
     StSelfRefresh,
     StSrx
   } state_e;
@@ -148,13 +147,16 @@ module pdc_maint
   logic      [MrIdxWidth-1:0] mrs_done_index_q;
   logic      [MrIdxWidth-1:0] mrs_done_index_d;
   logic      [   MrWidth-1:0] mrs_value_q;
+  logic                       zq_next_q;
+  logic                       zq_next_d;
 
   logic                       sent_q;
   logic                       accepted;
   logic                       wait_done;
   logic                       last_rank;
   logic      [ WaitWidth-1:0] zq_wait;
-  logic                       refresh_run;
+  logic      [  RanksMax-1:0] refresh_run;
+  logic                       tick_soon;
   logic      [  RanksMax-1:0] ref_force;
   logic      [  RanksMax-1:0] ref_want;
   logic      [  RanksMax-1:0] early_ready;
@@ -162,7 +164,6 @@ module pdc_maint
   logic      [  RanksMax-1:0] zqcs_due;
   logic      [  RanksMax-1:0] ref_done;
   logic      [  RanksMax-1:0] zqcs_done;
-  logic      [  RanksMax-1:0] debt_clear;
   logic      [ RankWidth-1:0] force_rank;
   logic      [ RankWidth-1:0] want_rank;
 
@@ -210,9 +211,9 @@ module pdc_maint
     sr_active_d      = sr_active_q;
     mrs_done_d       = 1'b0;
     mrs_done_index_d = mrs_done_index_q;
+    zq_next_d        = zq_next_q;
     ref_done         = '0;
     zqcs_done        = '0;
-    debt_clear       = '0;
 
     // Run-time mode-register request
     if (ctrl_i.mrs_req && init_done_q && !mrs_pending_q) begin
@@ -390,7 +391,11 @@ module pdc_maint
 
       StQuiescePrea: begin
         if (accepted) begin
-          if (!last_rank) begin
+          if (!mrs_pending_q && !ctrl_i.sr_req) begin
+            block_d = '0;
+            admit_d = 1'b1;
+            state_d = StRun;
+          end else if (!last_rank) begin
             rank_d = rank_q + 1'b1;
             cmd_d  = make_cmd(CMD_PREA, rank_q + 1'b1, '0, '0);
           end else if (mrs_pending_q) begin
@@ -406,43 +411,41 @@ module pdc_maint
         end
       end
 
-      // Every owed refresh is paid before SRE, so the count entering
-      // self-refresh is zero or a pulled-in credit, which is kept.
+      // Self-refresh entry, one rank at a time. Each command is chosen only
+      // in a clock in which it is legal, so the scheduler takes it in the
+      // next clock and the request, the count and the ZQCS flag are looked
+      // at again in every clock of waiting.
       StSrRef: begin
-        if (accepted && (cmd_q.op == CMD_ZQCS)) begin
-          zqcs_done[rank_q] = 1'b1;
-        end else if (accepted) begin
+        if (accepted && (cmd_q.op == CMD_REF)) begin
           ref_done[rank_q] = 1'b1;
-          if (zqcs_due[rank_q]) begin
-            cmd_d = make_cmd(CMD_ZQCS, rank_q, '0, '0);
-          end
-        end else if (!cmd_q.valid) begin
-          if (!ctrl_i.sr_req) begin
-            block_d = '0;
-            admit_d = 1'b1;
-            state_d = StRun;
-          end else if (ref_owed[rank_q]) begin
-            cmd_d = make_cmd(CMD_REF, rank_q, '0, '0);
-          end else if (last_rank) begin
-            rank_d  = '0;
-            cmd_d   = make_cmd(CMD_SRE, '0, '0, '0);
-            state_d = StSre;
-          end else begin
-            rank_d = rank_q + 1'b1;
-          end
-        end
-      end
-
-      StSre: begin
-        if (accepted) begin
-          cke_d[rank_q]      = 1'b0;
-          debt_clear[rank_q] = 1'b1;
+          zq_next_d        = zqcs_due[rank_q];
+        end else if (accepted && (cmd_q.op == CMD_ZQCS)) begin
+          zqcs_done[rank_q] = 1'b1;
+          zq_next_d         = 1'b0;
+        end else if (accepted) begin
+          cke_d[rank_q] = 1'b0;
           if (last_rank) begin
             sr_active_d = 1'b1;
             state_d     = StSelfRefresh;
           end else begin
             rank_d = rank_q + 1'b1;
-            cmd_d  = make_cmd(CMD_SRE, rank_q + 1'b1, '0, '0);
+          end
+        end else if (!cmd_q.valid) begin
+          if (!ctrl_i.sr_req && cke_q[0]) begin
+            zq_next_d = 1'b0;
+            block_d   = '0;
+            admit_d   = 1'b1;
+            state_d   = StRun;
+          end else if (zq_next_q) begin
+            if (|legal_now_i.zq[rank_q]) begin
+              cmd_d = make_cmd(CMD_ZQCS, rank_q, '0, '0);
+            end
+          end else if (ref_owed[rank_q]) begin
+            if (|legal_now_i.ref_cmd[rank_q]) begin
+              cmd_d = make_cmd(CMD_REF, rank_q, '0, '0);
+            end
+          end else if (!tick_soon && (|legal_now_i.sre[rank_q])) begin
+            cmd_d = make_cmd(CMD_SRE, rank_q, '0, '0);
           end
         end
       end
@@ -499,6 +502,7 @@ module pdc_maint
       mrs_done_q       <= 1'b0;
       mrs_done_index_q <= '0;
       mrs_value_q      <= '0;
+      zq_next_q        <= 1'b0;
       sent_q           <= 1'b0;
     end else begin
       state_q          <= state_d;
@@ -522,6 +526,7 @@ module pdc_maint
       sr_active_q      <= sr_active_d;
       mrs_done_q       <= mrs_done_d;
       mrs_done_index_q <= mrs_done_index_d;
+      zq_next_q        <= zq_next_d;
       if (accepted && cmd_q.op == CMD_MRS) begin
         mrs_value_q <= MrWidth'(cmd_q.addr);
       end
@@ -537,9 +542,11 @@ module pdc_maint
   // Refresh bookkeeping
   // ===========================================================================
 
-  // The tREFI timer starts with INIT_DONE, stops from SRE to the last SRX and
-  // restarts with nothing owed.
-  assign refresh_run = init_done_q && !(state_q inside {StSre, StSelfRefresh, StSrx});
+  // A rank counts tREFI ticks from INIT_DONE until its CKE falls at SRE, and
+  // again from the clock after the last SRX.
+  for (genvar r = 0; r < RanksMax; r++) begin : g_run
+    assign refresh_run[r] = init_done_q && cke_q[r] && (state_q != StSrx);
+  end
 
   pdc_maint_refresh #(
       .RANKS(RANKS)
@@ -551,7 +558,7 @@ module pdc_maint
       .rank_idle_i(rank_idle_i),
       .ref_done_i (ref_done),
       .zqcs_done_i(zqcs_done),
-      .clear_i    (debt_clear),
+      .tick_soon_o(tick_soon),
       .force_o    (ref_force),
       .want_o     (ref_want),
       .owed_o     (ref_owed),
@@ -594,6 +601,13 @@ module pdc_maint
   `PDC_ASSERT(RefreshRankBlocked,
               !(maint_cmd_valid_o && (maint_cmd_o.op == CMD_REF)) || rank_block_o[maint_cmd_o.rank])
   `PDC_ASSERT(RanksInBuild, (rank_block_o & ~RankMask) == '0 && (cke_q & ~RankMask) == '0)
+  // The tick guard of the entry counts on each command being taken at once
+  `PDC_ASSERT(EntryCommandTakenAtOnce,
+              !((state_q == StSrRef) && maint_cmd_valid_o) || maint_cmd_ready_i)
+  `PDC_ASSERT(NothingOwedAtSre,
+              !(maint_cmd_valid_o && (maint_cmd_o.op == CMD_SRE)) || !ref_owed[maint_cmd_o.rank])
+  `PDC_ASSERT(NoEntryCommandAfterClear,
+              !((state_q == StSrRef) && !cmd_q.valid && cmd_d.valid) || ctrl_i.sr_req || !cke_q[0])
   `PDC_ASSERT_KNOWN(OutputsKnown, {status_o, dfi_ctrl_o, admit_en_o, port_enable_o, rank_block_o,
                                    maint_cmd_valid_o})
 
@@ -603,6 +617,10 @@ module pdc_maint
   `PDC_COVER(ForcedRefreshWhileDraining, (state_q == StDrain) && (|ref_force))
   `PDC_COVER(ZqcsAfterRefresh, (state_q == StZqcs) && accepted)
   `PDC_COVER(SelfRefreshEntered, sr_active_q)
+  `PDC_COVER(
+      SreWaitsForTick,
+      (state_q == StSrRef) && !cmd_q.valid && !accepted && !zq_next_q && !ref_owed[rank_q] && tick_soon && ctrl_i.sr_req)
+  `PDC_COVER(EntryAbandoned, (state_q == StSrRef) && (state_d == StRun))
   `PDC_COVER(RunTimeModeWrite, mrs_done_q && init_done_q)
 
 endmodule

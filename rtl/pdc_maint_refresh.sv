@@ -10,11 +10,11 @@ module pdc_maint_refresh
     input  logic                clk_i,
     input  logic                rst_ni,
     input  cfg_t                cfg_i,
-    input  logic                run_i,
+    input  logic [RanksMax-1:0] run_i,
     input  logic [RanksMax-1:0] rank_idle_i,
     input  logic [RanksMax-1:0] ref_done_i,
     input  logic [RanksMax-1:0] zqcs_done_i,
-    input  logic [RanksMax-1:0] clear_i,
+    output logic                tick_soon_o,
     output logic [RanksMax-1:0] force_o,
     output logic [RanksMax-1:0] want_o,
     output logic [RanksMax-1:0] owed_o,
@@ -67,6 +67,7 @@ module pdc_maint_refresh
   // ready and no adder sits in front of the timer.
   logic [TimerWidth-1:0]                 timer_q;
   logic [           2:0][TimerWidth-1:0] reload_q;
+  logic                                  timer_run;
   logic                                  tick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -79,12 +80,21 @@ module pdc_maint_refresh
     end
   end
 
-  assign tick = run_i && (timer_q <= TimerStep);
+  // The timer runs while any rank counts
+  assign timer_run = |run_i;
+  assign tick      = timer_run && (timer_q <= TimerStep);
+
+  // A tick in this clock or one of the next two. An SRE chosen now lowers
+  // the rank's CKE register three clocks later, so a tick in that span would
+  // be owed at the SRE or counted after it.
+  localparam logic [TimerWidth-1:0] SoonSpan = 3 * TimerStep;
+
+  assign tick_soon_o = (timer_q <= SoonSpan);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timer_q <= '0;
-    end else if (!run_i) begin
+    end else if (!timer_run) begin
       timer_q <= TimerWidth'(cfg_i.refi);
     end else if (tick) begin
       timer_q <= reload_q[timer_q[1:0]];
@@ -105,10 +115,9 @@ module pdc_maint_refresh
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           debt_q <= '0;
-        end else if (clear_i[r] && (debt_q > 0)) begin
-          debt_q <= '0;
         end else begin
-          debt_q <= debt_q + $signed(DebtWidth'(tick)) - $signed(DebtWidth'(ref_done_i[r]));
+          debt_q <= debt_q + $signed(DebtWidth'(tick && run_i[r])) -
+              $signed(DebtWidth'(ref_done_i[r]));
         end
       end
 
@@ -153,6 +162,7 @@ module pdc_maint_refresh
 
       `PDC_ASSERT(AtMostEightOwed, debt_q <= $signed(DebtWidth'(MaxOwed)))
       `PDC_ASSERT(AtMostEightAhead, debt_q >= -$signed(DebtWidth'(MaxOwed)))
+      `PDC_ASSERT(StoppedOwesNothing, run_i[r] || (debt_q <= 0))
     end else begin : g_unused
       assign force_o[r]    = 1'b0;
       assign want_o[r]     = 1'b0;

@@ -59,6 +59,7 @@ module tb_pdc_dfi_maint;
   longint                                          cyc = 0;
   int                                              passed = 0;
   int                                              failed = 0;
+  int                                              print_from = 0;
 
   cfg_t                                            cfg;
   ctrl_cmd_t                                       ctrl;
@@ -201,7 +202,8 @@ module tb_pdc_dfi_maint;
       passed++;
     end else begin
       failed++;
-      if (failed <= ErrorPrintLimit) begin
+      // The first few failures of a test are printed past the overall limit
+      if (failed <= ErrorPrintLimit || failed - print_from <= 5) begin
         $display("FAIL clock %0d: %s", cyc, what);
       end
     end
@@ -503,13 +505,20 @@ module tb_pdc_dfi_maint;
   end
 
   // ===========================================================================
-  // Scheduler model for maintenance commands
+  // Rank legality and scheduler model for maintenance commands
   // ===========================================================================
 
-  // Accepts each maintenance command after a random delay on a random phase
-  bit accept_now = 1'b0;
-  bit accept_phase = 1'b0;
-  int accept_delay = 0;
+  // Each maintenance command keeps the next one of its rank off for a
+  // distance in memory clocks: the DDR4 timing when timed_legality is set,
+  // a random 0 to 8 otherwise. A command taken in clock k is on the DFI in
+  // clock k + 1, so distances are counted between issue clocks. As the
+  // scheduler does, a command is taken in the first clock in which it is
+  // legal on the phase opposite the READ.
+  bit     timed_legality = 1'b0;
+  longint rank_free_mc          [Ranks];
+  bit     rank_in_sr            [Ranks];
+  bit     accept_now = 1'b0;
+  bit     accept_phase = 1'b0;
 
   assign maint_cmd_ready = use_maint && maint_cmd_valid && accept_now;
 
@@ -521,18 +530,59 @@ module tb_pdc_dfi_maint;
     end
   end
 
+  function automatic int maint_distance(input cmd_op_e op);
+    if (!timed_legality) return $urandom_range(0, 8);
+    case (op)
+      CMD_PREA: return int'(cfg.rp);
+      CMD_REF:  return int'(cfg.rfc);
+      CMD_ZQCS: return int'(cfg.zqcs);
+      CMD_ZQCL: return int'(cfg.zqinit);
+      CMD_MRS:  return int'(cfg.mod);
+      CMD_SRE:  return int'(cfg.ckesr);
+      CMD_SRX:  return int'(cfg.xs);
+      default:  return 0;
+    endcase
+  endfunction
+
+  function automatic bit maint_legal_on(input dram_cmd_t cmd, input bit phase);
+    case (cmd.op)
+      CMD_PREA:           return legal_now.prea[cmd.rank][phase];
+      CMD_REF:            return legal_now.ref_cmd[cmd.rank][phase];
+      CMD_MRS:            return legal_now.mrs[cmd.rank][phase];
+      CMD_ZQCS, CMD_ZQCL: return legal_now.zq[cmd.rank][phase];
+      CMD_SRE:            return legal_now.sre[cmd.rank][phase];
+      CMD_SRX:            return legal_now.srx[cmd.rank][phase];
+      default:            return 1'b0;
+    endcase
+  endfunction
+
   always @(negedge clk) begin
     #1;
-    if (accept_now) begin
-      accept_now   = 1'b0;
-      accept_delay = $urandom_range(0, 4);
-    end else if (use_maint && maint_cmd_valid) begin
-      if (accept_delay == 0) begin
-        accept_now   = 1'b1;
-        accept_phase = 1'($urandom);
-      end else begin
-        accept_delay--;
+    if (!rst_n) begin
+      rank_free_mc = '{default: 0};
+      rank_in_sr   = '{default: 1'b0};
+    end
+
+    // Answers for this clock from the commands of earlier clocks
+    for (int r = 0; r < Ranks; r++) begin
+      for (int p = 0; p < Phases; p++) begin
+        bit ok;
+        ok                      = (2 * cyc + p >= rank_free_mc[r]);
+        legal_now.prea[r][p]    = ok && !rank_in_sr[r];
+        legal_now.ref_cmd[r][p] = ok && !rank_in_sr[r];
+        legal_now.mrs[r][p]     = ok && !rank_in_sr[r];
+        legal_now.zq[r][p]      = ok && !rank_in_sr[r];
+        legal_now.sre[r][p]     = ok && !rank_in_sr[r];
+        legal_now.srx[r][p]     = ok && rank_in_sr[r];
       end
+    end
+
+    accept_phase = !cfg.trddata_en[0];
+    accept_now   = use_maint && maint_cmd_valid && maint_legal_on(maint_cmd, accept_phase);
+    if (accept_now) begin
+      rank_free_mc[maint_cmd.rank] = 2 * cyc + accept_phase + maint_distance(maint_cmd.op);
+      if (maint_cmd.op == CMD_SRE) rank_in_sr[maint_cmd.rank] = 1'b1;
+      if (maint_cmd.op == CMD_SRX) rank_in_sr[maint_cmd.rank] = 1'b0;
     end
   end
 
@@ -920,7 +970,8 @@ module tb_pdc_dfi_maint;
       if (beat_in_dfi) begin
         if (beat_expected_paired) begin
           check(seen_valid && !unexpected_rd, "captured beat is presented");
-          check(seen_tag == bench_tags[0], $sformatf("tag %h expected %h", seen_tag, bench_tags[0]));
+          check(seen_tag == bench_tags[0], $sformatf("tag %h expected %h", seen_tag, bench_tags[0]
+                ));
           check(seen_beat == beat_index, $sformatf("beat index %0d", seen_beat));
           check(seen_data == beat_in_dfi_data && seen_dbi == beat_in_dfi_dbi, "captured data");
           if (beat_index) begin
@@ -1061,11 +1112,16 @@ module tb_pdc_dfi_maint;
 
   bit     model_run = 1'b0;
   longint next_tick_mc;
-  int     debt                 [Ranks];
-  int     refs_done            [Ranks];
-  int     zqcs_done            [Ranks];
-  bit     zqcs_wanted          [Ranks];
-  bit     catching_up          [Ranks];
+  int     debt                    [Ranks];
+  int     refs_done               [Ranks];
+  int     zqcs_done               [Ranks];
+  bit     zqcs_wanted             [Ranks];
+  bit     catching_up             [Ranks];
+  bit     counting                [Ranks];
+  bit     model_in_sr             [Ranks];
+  longint tick_log                [    $];
+  longint entry_until_mc = -1;
+  bit     sr_active_before = 1'b0;
   int     event_cursor = 0;
   bit     check_refresh = 1'b0;
 
@@ -1083,14 +1139,37 @@ module tb_pdc_dfi_maint;
   always @(negedge clk) begin
     #2;
     if (check_refresh) begin
+      // The count restarts when SR_ACTIVE clears, one tREFI before the next
+      // refresh falls due
+      if (sr_active_before && !status.sr_active) begin
+        model_run    = 1'b1;
+        next_tick_mc = 2 * cyc + cfg.refi;
+        counting     = '{default: 1'b1};
+      end
+      sr_active_before = status.sr_active;
+
+      // A command chosen before SR_REQ cleared reaches the DFI up to two
+      // clocks later, and after the first SRE the entry runs to its end
+      if (ctrl.sr_req || model_in_sr.or()) begin
+        entry_until_mc = 2 * cyc + 5;
+      end
+
       if (model_run) begin
         while (2 * cyc >= next_tick_mc) begin
+          tick_log.push_back(next_tick_mc);
+
           // A lowered limit is reached through forced refreshes, never past eight
           for (int r = 0; r < Ranks; r++) begin
+            if (!counting[r]) continue;
             debt[r]++;
             catching_up[r] = catching_up[r] && (debt[r] > force_limit());
             check(debt[r] <= (catching_up[r] ? 8 : force_limit()), $sformatf(
-                  "rank %0d owes %0d refreshes, limit %0d", r, debt[r], force_limit()));
+                  "rank %0d owes %0d refreshes, limit %0d, tick at mc %0d",
+                  r,
+                  debt[r],
+                  force_limit(),
+                  next_tick_mc
+                  ));
           end
           next_tick_mc += cfg.refi;
         end
@@ -1108,7 +1187,7 @@ module tb_pdc_dfi_maint;
             int r;
             r = ev.rank;
             check(!zqcs_wanted[r], "ZQCS skipped after a refresh");
-            if ((!cfg.refresh_en || !rank_idle[r]) && !ctrl.sr_req) begin
+            if ((!cfg.refresh_en || !rank_idle[r]) && ev.mc > entry_until_mc) begin
               check(debt[r] >= force_limit(), $sformatf(
                     "rank %0d refreshed at debt %0d before the limit", r, debt[r]));
             end
@@ -1128,10 +1207,17 @@ module tb_pdc_dfi_maint;
           EvPrea: begin
             check(!zqcs_wanted[ev.rank], "PREA before the due ZQCS");
           end
+          // Nothing owed at SRE, and a pulled-in credit is kept
           EvSre: begin
-            check(debt[ev.rank] <= 1, $sformatf("SRE with %0d refreshes owed", debt[ev.rank]));
-            debt[ev.rank] = 0;
-            model_run     = 1'b0;
+            check(debt[ev.rank] <= 0, $sformatf(
+                  "rank %0d SRE at mc %0d with %0d refreshes owed", ev.rank, ev.mc, debt[ev.rank]));
+            check(!zqcs_wanted[ev.rank], "SRE before the due ZQCS");
+            counting[ev.rank]    = 1'b0;
+            model_in_sr[ev.rank] = 1'b1;
+            model_run            = counting.or();
+          end
+          EvSrx: begin
+            model_in_sr[ev.rank] = 1'b0;
           end
           EvBad:   check(1'b0, $sformatf("illegal DFI command at mc %0d", ev.mc));
 `ifdef DFI_TRACE
@@ -1291,9 +1377,14 @@ module tb_pdc_dfi_maint;
       zqcs_done[r]   = 0;
       zqcs_wanted[r] = 1'b0;
       catching_up[r] = 1'b0;
+      counting[r]    = 1'b1;
+      model_in_sr[r] = 1'b0;
     end
-    event_cursor  = events.size();
-    check_refresh = 1'b1;
+    tick_log.delete();
+    entry_until_mc   = -1;
+    sr_active_before = 1'b0;
+    event_cursor     = events.size();
+    check_refresh    = 1'b1;
   endtask
 
   task automatic test_refresh();
@@ -1356,7 +1447,6 @@ module tb_pdc_dfi_maint;
     int     from;
     int     pos;
     longint sre_mc            [Ranks];
-    longint exit_cyc;
 
     $display("test: self-refresh");
     failures_at_start = failed;
@@ -1411,7 +1501,6 @@ module tb_pdc_dfi_maint;
     ctrl.sr_req = 1'b0;
     for (int c = 0; c < 100 && status.sr_active; c++) next_drive();
     check(!status.sr_active, "self-refresh left");
-    exit_cyc = cyc;
     next_drive();
     check(count_events(EvSrx, 0, from) == 1 && count_events(EvSrx, 1, from) == 1,
           "one SRX per rank");
@@ -1420,10 +1509,6 @@ module tb_pdc_dfi_maint;
       check(dfi_cke[0][r] && dfi_cke[1][r], "CKE high after SRX");
     end
     check(admit_en && rank_block[Ranks-1:0] == '0, "admission and ranks restored");
-
-    // The tREFI interval restarts when self-refresh ends
-    model_run    = 1'b1;
-    next_tick_mc = 2 * exit_cyc + cfg.refi;
     $display("  %0d failures", failed - failures_at_start);
   endtask
 
@@ -1476,6 +1561,258 @@ module tb_pdc_dfi_maint;
   endtask
 
   // ===========================================================================
+  // Tests 9 to 11: self-refresh entry against the refresh count
+  // ===========================================================================
+
+  // DDR4 distances in the legality model, one refresh per 200 clocks, busy
+  // ranks and no pull-in unless a test sets it
+  task automatic entry_cfg();
+    default_cfg();
+    cfg.init_reset    = 4;
+    cfg.init_cke      = 4;
+    cfg.xpr           = 4;
+    cfg.mod           = 4;
+    cfg.zqinit        = 8;
+    cfg.dllk          = 8;
+    cfg.rfc           = 120;
+    cfg.zqcs          = 64;
+    cfg.xs            = 140;
+    cfg.refi          = 400;
+    cfg.ref_postpone  = 8;
+    cfg.ref_pullin    = 0;
+    cfg.zqcs_interval = 1;
+    cfg.zqcs_en       = 1'b0;
+  endtask
+
+  task automatic init_for_entry();
+    use_maint      = 1'b1;
+    timed_legality = 1'b1;
+    ctrl           = '0;
+    rank_idle      = '0;
+    queues_empty   = 1'b1;
+    events.delete();
+    event_cursor  = 0;
+    check_refresh = 1'b0;
+    apply_reset();
+    log_events = 1'b1;
+    ctrl.start = 1'b1;
+    while (!status.init_done) next_drive();
+    start_refresh_model();
+  endtask
+
+  function automatic bit maint_quiet();
+    return !maint_cmd_valid && rank_block[Ranks-1:0] == '0;
+  endfunction
+
+  task automatic wait_ticks(input int count);
+    int target;
+    target = tick_log.size() + count;
+    for (int c = 0; c < count * int'(cfg.refi) && tick_log.size() < target; c++) next_drive();
+  endtask
+
+  // SR_REQ set until SR_ACTIVE, held a few clocks and cleared until the exit
+  task automatic enter_and_leave(output int from);
+    from = events.size();
+    next_drive();
+    ctrl.sr_req = 1'b1;
+    for (int c = 0; c < 3000 && !status.sr_active; c++) next_drive();
+    check(status.sr_active, "self-refresh entered");
+    repeat (4) next_drive();
+    ctrl.sr_req = 1'b0;
+    for (int c = 0; c < 3000 && status.sr_active; c++) next_drive();
+    check(!status.sr_active, "self-refresh left");
+  endtask
+
+  // A refresh fell due after the first command of kind of a rank in the
+  // entry and no later than the rank's SRE
+  function automatic bit due_in_entry(input int from, input event_e kind);
+    for (int r = 0; r < Ranks; r++) begin
+      longint start;
+      longint sre;
+      start = -1;
+      sre   = -1;
+      for (int i = from; i < events.size(); i++) begin
+        if (events[i].rank == r && events[i].kind == kind && start < 0) start = events[i].mc;
+        if (events[i].rank == r && events[i].kind == EvSre) sre = events[i].mc;
+      end
+      if (start < 0 || sre < 0) continue;
+      foreach (tick_log[i]) begin
+        if (tick_log[i] > start && tick_log[i] <= sre) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // One refresh is owed at each entry, and SR_REQ is set at a sweep of
+  // offsets so that the next one falls due during the entry
+  task automatic test_sre_refresh_due();
+    int failures_at_start;
+    int from;
+    int hits              [2];
+
+    $display("test: refresh falling due during the self-refresh entry");
+    failures_at_start = failed;
+    for (int pass = 0; pass < 2; pass++) begin
+      int failures_at_pass;
+      failures_at_pass = failed;
+      print_from       = failed;
+      entry_cfg();
+      cfg.zqcs_en = pass[0];
+      init_for_entry();
+      hits[pass] = 0;
+      for (int offset = 230; offset <= 400; offset += 2) begin
+        repeat (offset) next_drive();
+        enter_and_leave(from);
+        hits[pass] += int'(due_in_entry(from, EvRef));
+      end
+      check_refresh = 1'b0;
+      $display("  ZQCS_EN %0d: %0d failures", pass, failed - failures_at_pass);
+    end
+    $display("  refresh due between a rank's entry REF and its SRE in %0d and %0d entries",
+             hits[0], hits[1]);
+    check(hits[0] >= 10 && hits[1] >= 10, "a refresh fell due after an entry REF in 10 entries");
+    $display("  %0d failures", failed - failures_at_start);
+  endtask
+
+  // A pulled-in credit used up during the entry is not kept. The postpone
+  // limit of one makes a kept credit show as a second refresh owed.
+  task automatic test_sre_credit();
+    int failures_at_start;
+    int from;
+    int hits;
+
+    $display("test: pulled-in credit used during the self-refresh entry");
+    failures_at_start = failed;
+    print_from        = failed;
+    entry_cfg();
+    cfg.ref_pullin   = 1;
+    cfg.ref_postpone = 1;
+    init_for_entry();
+    hits = 0;
+    for (int offset = 0; offset <= 40; offset++) begin
+      bit pulled_in;
+
+      // Pull one refresh in on both ranks, well before the next falls due
+      rank_idle = '1;
+      pulled_in = 1'b0;
+      for (int c = 0; c < 2000 && !pulled_in; c++) begin
+        next_drive();
+        pulled_in = (debt[0] == -1) && (debt[1] == -1) && maint_quiet() &&
+            (next_tick_mc - 2 * cyc > 2 * (offset + 10));
+      end
+      check(pulled_in, "one refresh pulled in on each rank");
+      rank_idle = '0;
+
+      while (next_tick_mc - 2 * cyc > 2 * offset) next_drive();
+      enter_and_leave(from);
+      hits += int'(due_in_entry(from, EvPrea));
+
+      // Two refreshes fall due on the busy ranks after the exit
+      repeat (cfg.refi + 20) next_drive();
+    end
+    check_refresh = 1'b0;
+    $display("  refresh due between the entry PREA and the SRE in %0d entries", hits);
+    check(hits >= 5, "a refresh fell due after the entry PREA in 5 entries");
+    $display("  %0d failures", failed - failures_at_start);
+  endtask
+
+  // SR_REQ is cleared at a sweep of clocks into the entry. Before the first
+  // SRE the entry stops, and a later clear lets it finish and exit.
+  task automatic test_sr_abandon();
+    int     failures_at_start;
+    int     from;
+    longint clear_cyc;
+    longint last_mc;
+    longint first_sre;
+    longint admit_cyc;
+    int     abandoned;
+    int     completed;
+    int     ref_waits;
+    int     zqcs_waits;
+
+    $display("test: SR_REQ cleared during the self-refresh entry");
+    failures_at_start = failed;
+    print_from        = failed;
+    entry_cfg();
+    cfg.refi    = 800;
+    cfg.zqcs_en = 1'b1;
+    init_for_entry();
+    abandoned  = 0;
+    completed  = 0;
+    ref_waits  = 0;
+    zqcs_waits = 0;
+    for (int clocks = 1; clocks <= 240; clocks += 4) begin
+      bit settled;
+
+      // Pay what is owed, then let two refreshes fall due on busy ranks
+      rank_idle = '1;
+      settled   = 1'b0;
+      for (int c = 0; c < 4000 && !settled; c++) begin
+        next_drive();
+        settled = (debt[0] <= 0) && (debt[1] <= 0) && maint_quiet() &&
+            (next_tick_mc - 2 * cyc > 100);
+      end
+      check(settled, "idle ranks caught up");
+      rank_idle = '0;
+      wait_ticks(2);
+
+      from = events.size();
+      next_drive();
+      ctrl.sr_req = 1'b1;
+      repeat (clocks) next_drive();
+      ctrl.sr_req = 1'b0;
+      clear_cyc   = cyc;
+      last_mc     = 2 * clear_cyc + 3;
+      admit_cyc   = -1;
+      for (int c = 0; c < 1000 && admit_cyc < 0; c++) begin
+        next_drive();
+        if (admit_en && rank_block[Ranks-1:0] == '0) admit_cyc = cyc;
+      end
+      repeat (100) next_drive();
+
+      first_sre = -1;
+      for (int i = from; i < events.size(); i++) begin
+        if (events[i].kind == EvSre && first_sre < 0) first_sre = events[i].mc;
+      end
+      if (first_sre >= 0 && first_sre <= last_mc) begin
+        completed++;
+        for (int r = 0; r < Ranks; r++) begin
+          check(count_events(EvSre, r, from) == 1 && count_events(EvSrx, r, from) == 1, $sformatf(
+                "entry past its first SRE, rank %0d has one SRE and one SRX", r));
+        end
+      end else begin
+        abandoned++;
+        check(admit_cyc >= 0 && admit_cyc <= clear_cyc + 10, $sformatf(
+              "admission %0d clocks after the clear", admit_cyc - clear_cyc));
+        for (int i = from; i < events.size(); i++) begin
+          dram_event_t ev;
+          ev = events[i];
+          if (ev.kind inside {EvPrea, EvRef, EvZqcs, EvSre}) begin
+            check(ev.mc <= last_mc, $sformatf(
+                  "%s to rank %0d at mc %0d after SR_REQ cleared in clock %0d",
+                  ev.kind.name(),
+                  ev.rank,
+                  ev.mc,
+                  clear_cyc
+                  ));
+          end
+          if (ev.kind == EvRef && ev.mc <= last_mc && 2 * clear_cyc < ev.mc + cfg.rfc) ref_waits++;
+          if (ev.kind == EvZqcs && ev.mc <= last_mc && 2 * clear_cyc < ev.mc + cfg.zqcs)
+            zqcs_waits++;
+        end
+
+        // The ZQCS of a REF before the clear is not started after it
+        zqcs_wanted = '{default: 1'b0};
+      end
+    end
+    check_refresh = 1'b0;
+    $display("  %0d entries abandoned, %0d clears during a REF and %0d during a ZQCS, %0d finished",
+             abandoned, ref_waits, zqcs_waits, completed);
+    check(ref_waits >= 5 && zqcs_waits >= 3 && completed >= 2, "clears during REF, ZQCS and SRE");
+    $display("  %0d failures", failed - failures_at_start);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -1513,6 +1850,9 @@ module tb_pdc_dfi_maint;
     test_refresh();
     test_self_refresh();
     test_mode_write();
+    test_sre_refresh_due();
+    test_sre_credit();
+    test_sr_abandon();
 
     $display("dfi: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
@@ -1523,7 +1863,7 @@ module tb_pdc_dfi_maint;
 
   // Watchdog
   initial begin
-    #2000000;
+    #10000000;
     $display("dfi: %0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "dfi: watchdog expired");
   end

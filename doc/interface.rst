@@ -483,18 +483,22 @@ calibration.
 -----------------
 
 Setting ``CTRL.SR_REQ`` stops admission. Once the queues and the reads in
-flight have drained, every rank is precharged, every owed refresh and any ZQCS
-that falls due with it is issued, and SRE is sent to each rank.
-``STATUS.SR_ACTIVE`` is then set, and the refresh count stops with nothing
-owed. Refreshes pulled in before SRE still count after SRX, as the DDR4
-standard requires. Clearing ``SR_REQ`` sends SRX to each rank after tCKESR,
-clears ``SR_ACTIVE`` and restarts the refresh count, with the next refresh
-owed tREFI later. Commands other than READ follow after tXS, and READ after
-tXSDLL.
+flight have drained, every rank is precharged. The ranks then enter
+self-refresh one at a time, rank 0 first. A rank's refresh count runs until
+its SRE is on the DFI, and every refresh that the rank owes by then is issued
+before the SRE, with any ZQCS that falls due with it, so the count stops with
+nothing owed. The entry therefore ends only while tREFI is longer than
+tRFC + tZQCS. Refreshes pulled in before SRE still count after SRX, as the
+DDR4 standard requires. ``STATUS.SR_ACTIVE`` is set once every rank has taken
+SRE. Clearing ``SR_REQ`` then sends SRX to each rank after tCKESR, clears
+``SR_ACTIVE`` and restarts the refresh count, with the next refresh owed tREFI
+later. Commands other than READ follow after tXS, and READ after tXSDLL.
 
 Clearing ``SR_REQ`` before the first SRE abandons the entry and restarts
-admission. A drain stops at once, and a PREA, REF or ZQCS already started is
-completed first.
+admission. A drain stops at once. A PREA, REF or ZQCS already on the DFI
+completes, and no further command of the entry is on the DFI later than two
+clocks after the access clock of the clearing write. A ZQCS that was due
+after the entry's last REF then follows the rank's next REF.
 
 10.4 Mode-register writes and data-mode changes
 -----------------------------------------------

@@ -704,7 +704,10 @@ owns its bank, so it can always issue its WRITE. Other writes of the top class
 wait for a free slot. Protecting every write of the top class would deadlock
 once all slots belong to writes whose rows another holder keeps closed. The
 owner's privilege is the one it had in the previous clock, so an owner that
-has just become privileged can still lose its slot once.
+has just become privileged can still lose its slot once. Stage 1 sees the
+registered slot states, and stage 2 also sees the command in its own
+register, so a slot is never taken in the clock in which its WRITE, or a
+merge READ into it, has just been chosen.
 
 6. Timing tracker
 =================
@@ -822,9 +825,12 @@ sets ``SR_ACTIVE``.
 
 If ``SR_REQ`` is clear while rank 0 has not taken SRE, the entry is
 abandoned. The ranks are unblocked and admission restarts, and the command
-already taken completes. The same check is made when each quiesce PREA is
-accepted. An abandoned entry drops a ZQCS that was still waiting for the tRFC
-of its REF, and that ZQCS follows the rank's next REF instead.
+already taken completes. The quiesce PREAs before the entry are chosen the
+same way, each only once it is legal and while a self-refresh or
+mode-register request is still pending, so a clear during the last WRITE's
+recovery also stops the quiesce. An abandoned entry drops a ZQCS that was
+still waiting for the tRFC of its REF, and that ZQCS follows the rank's next
+REF instead.
 
 The clocks from the choice of an SRE to the stop of the rank's count are
 listed below.

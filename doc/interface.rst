@@ -487,18 +487,20 @@ flight have drained, every rank is precharged. The ranks then enter
 self-refresh one at a time, rank 0 first. A rank's refresh count runs until
 its SRE is on the DFI, and every refresh that the rank owes by then is issued
 before the SRE, with any ZQCS that falls due with it, so the count stops with
-nothing owed. The entry therefore ends only while tREFI is longer than
-tRFC + tZQCS. Refreshes pulled in before SRE still count after SRX, as the
+nothing owed. The entry ends while tREFI is at least tRFC + tZQCS + 24
+memory clocks. Refreshes pulled in before SRE still count after SRX, as the
 DDR4 standard requires. ``STATUS.SR_ACTIVE`` is set once every rank has taken
 SRE. Clearing ``SR_REQ`` then sends SRX to each rank after tCKESR, clears
 ``SR_ACTIVE`` and restarts the refresh count, with the next refresh owed tREFI
 later. Commands other than READ follow after tXS, and READ after tXSDLL.
 
-Clearing ``SR_REQ`` before the first SRE abandons the entry and restarts
-admission. A drain stops at once. A PREA, REF or ZQCS already on the DFI
-completes, and no further command of the entry is on the DFI later than two
-clocks after the access clock of the clearing write. A ZQCS that was due
-after the entry's last REF then follows the rank's next REF.
+A write that clears ``SR_REQ`` with its access clock at least three clocks
+before the first SRE is on the DFI abandons the entry and restarts admission.
+A drain stops at once. A PREA, REF or ZQCS already on the DFI completes, and
+no further command of the entry is on the DFI later than two clocks after the
+access clock. A ZQCS that was due after the entry's last REF then follows the
+rank's next REF. After a later clear every rank still enters self-refresh,
+``SR_ACTIVE`` is set and SRX follows after tCKESR.
 
 10.4 Mode-register writes and data-mode changes
 -----------------------------------------------
@@ -510,8 +512,9 @@ admission restarts. The image is read once, in the clock in which the last
 PREA of the drain is on the DFI, so a later image write waits for the next
 ``MRS_CMD``. ``STATUS.MRS_BUSY`` is set meanwhile, and each register is
 written to rank 0 and then rank 1 before tMOD. A pending mode-register write
-goes ahead of a self-refresh request, and one requested after the
-self-refresh entry has issued its PREAs waits for the exit. A write of MR5
+goes ahead of a self-refresh request, whose drain then follows. One
+requested after the self-refresh entry has issued its PREAs waits until the
+entry is abandoned or self-refresh is left. A write of MR5
 also switches the data modes of section 8 at the end of tMOD, while nothing is
 queued. A write of MR0 with bit 8 (DLL reset) set holds every READ for tDLLK
 after it.

@@ -384,20 +384,16 @@ module pdc_maint
         end else if ((guard_q == '0) && queues_empty_i && rd_inflight_empty_i) begin
           block_d = RankMask;
           rank_d  = '0;
-          cmd_d   = make_cmd(CMD_PREA, '0, '0, '0);
           state_d = StQuiescePrea;
         end
       end
 
+      // Each PREA is chosen only once it is legal, so a request cleared while
+      // the last WRITE's recovery runs still stops the quiesce
       StQuiescePrea: begin
         if (accepted) begin
-          if (!mrs_pending_q && !ctrl_i.sr_req) begin
-            block_d = '0;
-            admit_d = 1'b1;
-            state_d = StRun;
-          end else if (!last_rank) begin
+          if (!last_rank) begin
             rank_d = rank_q + 1'b1;
-            cmd_d  = make_cmd(CMD_PREA, rank_q + 1'b1, '0, '0);
           end else if (mrs_pending_q) begin
             rank_d     = '0;
             mrs_init_d = 1'b0;
@@ -408,6 +404,12 @@ module pdc_maint
             rank_d  = '0;
             state_d = StSrRef;
           end
+        end else if (!cmd_q.valid && !mrs_pending_q && !ctrl_i.sr_req) begin
+          block_d = '0;
+          admit_d = 1'b1;
+          state_d = StRun;
+        end else if (!cmd_q.valid && (|legal_now_i.prea[rank_q])) begin
+          cmd_d = make_cmd(CMD_PREA, rank_q, '0, '0);
         end
       end
 
@@ -602,12 +604,16 @@ module pdc_maint
               !(maint_cmd_valid_o && (maint_cmd_o.op == CMD_REF)) || rank_block_o[maint_cmd_o.rank])
   `PDC_ASSERT(RanksInBuild, (rank_block_o & ~RankMask) == '0 && (cke_q & ~RankMask) == '0)
   // The tick guard of the entry counts on each command being taken at once
-  `PDC_ASSERT(EntryCommandTakenAtOnce,
-              !((state_q == StSrRef) && maint_cmd_valid_o) || maint_cmd_ready_i)
+  `PDC_ASSERT(
+      EntryCommandTakenAtOnce,
+      !((state_q inside {StQuiescePrea, StSrRef}) && maint_cmd_valid_o) || maint_cmd_ready_i)
   `PDC_ASSERT(NothingOwedAtSre,
               !(maint_cmd_valid_o && (maint_cmd_o.op == CMD_SRE)) || !ref_owed[maint_cmd_o.rank])
   `PDC_ASSERT(NoEntryCommandAfterClear,
               !((state_q == StSrRef) && !cmd_q.valid && cmd_d.valid) || ctrl_i.sr_req || !cke_q[0])
+  `PDC_ASSERT(
+      NoQuiescePreaAfterClear,
+      !((state_q == StQuiescePrea) && !cmd_q.valid && cmd_d.valid) || ctrl_i.sr_req || mrs_pending_q)
   `PDC_ASSERT_KNOWN(OutputsKnown, {status_o, dfi_ctrl_o, admit_en_o, port_enable_o, rank_block_o,
                                    maint_cmd_valid_o})
 

@@ -25,7 +25,8 @@ are listed below.
        ``r2``, ``r10``, ``r11``, ``partial_race``, ``refresh_drain``,
        ``ref_idle_rank``, ``ref_after_act``
      - ``make test-sys``
-   * - ``reg_access``, ``backpressure``, ``spec_reset_write``
+   * - ``reg_access``, ``backpressure``, ``spec_reset_write``,
+       ``rmw_rt_race``
      - ``make test-top``
    * - ``be_wait``, ``be_wait_order``, ``rt_bank_stream``
      - ``make test-cfg``
@@ -627,3 +628,20 @@ RTL.
        design.
      - ``make formal-sched`` (``turns`` and the ``OtherAtLimit`` cover),
        ``make formal-sched-sim``
+   * - G6
+     - DM off, one merge slot (``dq16_id1_b4``). A real-time read H holds a
+       bank with row 0x7F56 open and depends on a partial write of that
+       row, which needs its merge READ. The slot is filled by a partial
+       write of row 0x8C13 of the same bank, and another real-time read
+       depends on it, so that write is in the top class and keeps the slot.
+       Row 0x8C13 is closed, and the reservation of H stops every other PRE
+       and ACT of the bank, so neither write issues and the controller
+       hangs. On ``dq32_x8_r2`` all four slots were held in the same way.
+     - high
+     - Only a reservation holder or the write that a holder depends on may
+       take a filled slot, and only from a write that is neither. Other
+       writes of the top class wait for a free slot and can lose a filled
+       one ("Plasencia-DDRC Microarchitecture", section 5.2).
+     - ``unit-sched`` cases "G6 merge slots held by top-class writes", which
+       hangs on the RTL before the fix, and "Privileged writes never trade
+       a merge slot". ``rmw_rt_race``

@@ -423,14 +423,15 @@ Target             Checks
                    (``test_stop_held``), aliasing above capacity, random
                    traffic
 ``unit-sched``     the cases that the design review names for R3 to R7, R9, S1
-                   to S5, B1 to B4, C1, C2, C4 and C6 to C9, and "Bank-group
-                   stream at tCCD_S", "Write mode at the high watermark",
-                   "Random traffic, DM on", "Row hits ahead of an age
-                   holder" (at most five), and the two cases in which an
-                   expired entry behind a reservation must neither start a
-                   real-time write turn nor end a write turn. Every case runs
-                   against the bench's bank and timing model, with
-                   ``queues_empty_o`` checked in every clock
+                   to S5, B1 to B4, C1, C2, C4, C6 to C9 and G6, and
+                   "Bank-group stream at tCCD_S", "Write mode at the high
+                   watermark", "Random traffic, DM on", "Row hits ahead of an
+                   age holder" (at most five), "Privileged writes never trade
+                   a merge slot", and the two cases in which an expired entry
+                   behind a reservation must neither start a real-time write
+                   turn nor end a write turn. Every case runs against the
+                   bench's bank and timing model, with ``queues_empty_o``
+                   checked in every clock
 ``unit-timing``    every answer for this clock and the next against a shadow
                    model at the reset timings, the largest field values and
                    small random sets, tCCD_S streams and read DBI changes, with
@@ -718,8 +719,10 @@ named instead.
        ``refresh_drain``, ``ref_traffic`` and ``target2``
    * - Merges (DM off)
      - ``make unit-sched``, cases "Random traffic, DM off", "R5 merge READs in
-       both modes", "Rule 2 merge slot displacement" and "Expired holder takes
-       a slot from an expired write". Top-level test ``target2_rmw``
+       both modes", "Rule 2 merge slot displacement", "Expired holder takes
+       a slot from an expired write", "G6 merge slots held by top-class
+       writes" and "Privileged writes never trade a merge slot". Top-level
+       test ``target2_rmw``
    * - A second rank
      - ``make unit-sched`` on the build ``dq16_x8_r2_d8``, which runs every
        case above with two ranks
@@ -1290,9 +1293,9 @@ Cover property                  Run and scenario it reaches
                                 traffic
 ``CoverMergeFill``              ``partial_race`` fills a merge slot by a merge
                                 READ
-``MergeSlotTaken``              ``unit-sched-default`` lets a higher-class
-                                write take a merge slot ("Rule 2 merge slot
-                                displacement")
+``MergeSlotTaken``              ``unit-sched-default`` lets the holder's
+                                write take a filled merge slot ("Rule 2 merge
+                                slot displacement")
 ``WriteTurnAgainstRt``          ``unit-sched-default`` gives the writes a turn
                                 against a real-time stream ("Writes behind a
                                 real-time stream")

@@ -152,6 +152,13 @@ module tb_pdc_sched;
     int     slot;
   } slot_event_t;
 
+  typedef struct {
+    longint t;
+    int     slot;
+    int     taker;
+    int     owner;
+  } slot_taken_t;
+
   typedef enum int {
     SLOT_FREE,
     SLOT_READING,
@@ -189,6 +196,11 @@ module tb_pdc_sched;
   slot_model_e        slot_state             [MergeSlotsMax];
   int                 slot_owner             [MergeSlotsMax];
   int                 displacements = 0;
+  slot_taken_t        displace_log           [            $];
+
+  // Entries whose merge data the responder holds back, so their slots stay
+  // READING and can be neither used nor taken
+  bit                 fill_held              [int];
 
   // Merge slot occupancy as queues_empty_o sees it: from the merge READ that
   // found the slot free to the merge_free pulse
@@ -466,14 +478,23 @@ module tb_pdc_sched;
   // Merge slot responder
   // ===========================================================================
 
+  int fill_pick;
+
   task automatic drive_merge();
     merge_filled      = 1'b0;
     merge_filled_slot = '0;
     merge_free        = 1'b0;
     merge_free_slot   = '0;
-    if (fill_events.size() != 0 && fill_events[0].due <= cyc) begin
+    fill_pick         = -1;
+
+    // Fills in merge READ order, passing over held entries
+    foreach (fill_events[i]) begin
+      if (fill_pick < 0 && !fill_held.exists(slot_owner[fill_events[i].slot])) fill_pick = i;
+    end
+    if (fill_pick >= 0 && fill_events[fill_pick].due > cyc) fill_pick = -1;
+    if (fill_pick >= 0) begin
       merge_filled      = 1'b1;
-      merge_filled_slot = MergeIdxWidth'(fill_events[0].slot);
+      merge_filled_slot = MergeIdxWidth'(fill_events[fill_pick].slot);
     end
     if (free_events.size() != 0 && free_events[0].due <= cyc) begin
       merge_free      = 1'b1;
@@ -483,7 +504,7 @@ module tb_pdc_sched;
 
   task automatic update_merge();
     if (merge_filled) begin
-      void'(fill_events.pop_front());
+      fill_events.delete(fill_pick);
       if (slot_state[merge_filled_slot] == SLOT_READING) begin
         slot_state[merge_filled_slot] = SLOT_FILLED;
         if (ents.exists(slot_owner[merge_filled_slot])) begin
@@ -726,6 +747,7 @@ module tb_pdc_sched;
           if (s >= MERGE_SLOTS) fail("merge slot out of range");
           else if (slot_state[s] == SLOT_FILLED) begin
             displacements++;
+            displace_log.push_back('{cyc, s, id, slot_owner[s]});
             if (ents.exists(slot_owner[s])) begin
               ents[slot_owner[s]].merged = 1'b0;
               ents[slot_owner[s]].slot   = -1;
@@ -955,6 +977,8 @@ module tb_pdc_sched;
     ents.delete();
     pending.delete();
     fill_events.delete();
+    fill_held.delete();
+    displace_log.delete();
     free_events.delete();
     row_log.delete();
     cas_log.delete();

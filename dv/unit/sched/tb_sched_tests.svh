@@ -369,7 +369,7 @@ task automatic test_holder_prepares();
 endtask
 
 // =============================================================================
-// Rule 2: a high-class write takes a filled merge slot
+// Rule 2: the holder's write takes a filled merge slot
 // =============================================================================
 
 task automatic test_slot_displacement();
@@ -378,6 +378,7 @@ task automatic test_slot_displacement();
   int         id_h;
   int         id_r;
   int         waited;
+  bit         taken;
   begin_test("Rule 2 merge slot displacement");
   reset_all();
   cfg_req.dm_en        = 1'b0;
@@ -406,6 +407,9 @@ task automatic test_slot_displacement();
   id_r = push_request(1'b0, 1'b1, 1'b0, a);
   wait_issue(id_r, DirectedBound, "real-time read");
   if (displacements == 0) fail("no merge slot displaced");
+  taken = 1'b0;
+  foreach (displace_log[i]) if (displace_log[i].taker == id_h) taken = 1'b1;
+  if (!taken) fail("no merge slot taken by the holder's write");
   if (!(issue_time(id_h) >= 0 && issue_time(id_h) < issue_time(id_r))) begin
     fail("real-time read before its write");
   end
@@ -558,6 +562,265 @@ task automatic test_holder_takes_expired_slot();
   if (displacements == taken_before) fail("no merge slot displaced");
   drain(3000, "expired slot owners");
   end_test("Expired holder takes a slot from an expired write");
+endtask
+
+// =============================================================================
+// G6 and the privileged writes: merge slots under real-time dependencies
+// =============================================================================
+
+// Partial writes of row X take every slot, and their WRITEs are refused. A
+// real-time read H of row Y, which depends on a partial write Wh of row Y,
+// reserves the bank while the PRE of row X is refused. Real-time reads of
+// the slot owners' lines then put every owner in the top class. Once the PRE
+// and the WRITEs are allowed, H closes row X, so the owners cannot write, and
+// Wh must take a filled slot from one of them. Wh and H must issue within
+// DirectedBound of the release, and every entry must drain.
+task automatic test_slots_of_reserved_bank();
+  dram_addr_t a;
+  dram_addr_t line;
+  int         bank;
+  int         readers   [MergeSlotsMax];
+  int         id_w;
+  int         id_h;
+  longint     t_release;
+  bit         taken;
+  begin_test("G6 merge slots held by top-class writes");
+  reset_all();
+  cfg_req.dm_en        = 1'b0;
+  cfg_req.rd_age_limit = 12'd4095;
+  cfg_req.wr_age_limit = 12'd4095;
+  a                    = make_addr(0, 0, 1, 'h8C13, 0);
+  bank                 = bank_of(a);
+  force_off_wr[bank]   = 1'b1;
+  for (int i = 0; i < MERGE_SLOTS; i++) begin
+    a.col = BurstColWidth'(i << BurstBits);
+    void'(push_request(1'b1, 1'b0, 1'b1, a));
+  end
+  wait_slots_filled("row X");
+
+  // Holder of row Y and its partial write
+  force_off_now_pre[bank] = 1'b1;
+  line                    = make_addr(0, 0, 1, 'h7F56, 40 << BurstBits);
+  id_w                    = push_request(1'b1, 1'b0, 1'b1, line);
+  id_h                    = push_request(1'b0, 1'b1, 1'b0, line);
+  wait_queued(id_h, 40, "holder H");
+  clocks(ReserveSettle);
+
+  // Slot owners join the top class
+  for (int i = 0; i < MERGE_SLOTS; i++) begin
+    a.col      = BurstColWidth'(i << BurstBits);
+    readers[i] = push_request(1'b0, 1'b1, 1'b0, a);
+  end
+  wait_queued(readers[MERGE_SLOTS-1], 40, "real-time reads of row X");
+  clocks(ReserveSettle);
+  if (displacements != 0) fail("merge slot taken before the release");
+  if (outstanding() != 2 * MERGE_SLOTS + 2) fail("an entry issued before the release");
+
+  t_release               = cyc;
+  force_off_now_pre[bank] = 1'b0;
+  force_off_wr[bank]      = 1'b0;
+  wait_issue(id_w, DirectedBound, "write Wh of the holder");
+  wait_issue(id_h, DirectedBound, "holder H");
+  if (ents[id_h].issued && !(issue_time(id_w) >= 0 && issue_time(id_w) < issue_time(id_h))) begin
+    fail("holder before its write");
+  end
+  if (ents[id_h].issued && issue_time(id_h) - t_release > DirectedBound) begin
+    fail("holder later than DirectedBound after the release");
+  end
+  taken = 1'b0;
+  foreach (displace_log[i]) if (displace_log[i].taker == id_w) taken = 1'b1;
+  if (ents[id_w].issued && !taken) fail("Wh issued without taking a filled slot");
+  if (ents[id_h].issued) begin
+    $display("  Wh issued %0d clocks after the release", issue_time(id_w) - t_release);
+    $display("  H issued %0d clocks after the release", issue_time(id_h) - t_release);
+  end
+  drain(3000, "G6");
+  end_test("G6 merge slots held by top-class writes");
+endtask
+
+// Every slot but one stays READING under partial writes of a bank outside
+// the case, so the two writes of the case have a single slot between them
+task automatic hold_slots_but_one(dram_addr_t addr);
+  int waited;
+  int reading;
+  for (int i = 0; i < MERGE_SLOTS - 1; i++) begin
+    int id;
+    addr.col      = BurstColWidth'(i << BurstBits);
+    id            = push_request(1'b1, 1'b0, 1'b1, addr);
+    fill_held[id] = 1'b1;
+  end
+  waited = 0;
+  do begin
+    reading = 0;
+    for (int s = 0; s < MERGE_SLOTS; s++) if (slot_state[s] == SLOT_READING) reading++;
+    if (reading == MERGE_SLOTS - 1) break;
+    clocks(1);
+    waited++;
+  end while (waited < 400);
+  if (reading != MERGE_SLOTS - 1) fail("merge slots not held");
+endtask
+
+function automatic bit has_merged(int id);
+  return ents.exists(id) && ents[id].merged;
+endfunction
+
+// Displacements of one entry's slot
+function automatic int times_displaced(int id);
+  int count;
+  count = 0;
+  foreach (displace_log[i]) if (displace_log[i].owner == id) count++;
+  return count;
+endfunction
+
+// Partial writes Pa and Pb of banks A and B, with real-time reads Ha and Hb
+// that depend on them. Both reservations are held before either merge READ
+// is allowed, and both WRITEs are refused for HoldClocks, so the first to
+// fill the slot keeps it and the other must wait. The slot is never taken.
+task automatic privileged_pair_early(dram_addr_t line_a, dram_addr_t line_b, dram_addr_t park);
+  localparam int unsigned HoldClocks = 150;
+  int bank_a;
+  int bank_b;
+  int id_pa;
+  int id_pb;
+  int id_ha;
+  int id_hb;
+  int slot_a;
+  int slot_b;
+  reset_all();
+  cfg_req.dm_en        = 1'b0;
+  cfg_req.rd_age_limit = 12'd4095;
+  cfg_req.wr_age_limit = 12'd4095;
+  bank_a               = bank_of(line_a);
+  bank_b               = bank_of(line_b);
+  hold_slots_but_one(park);
+
+  force_off_rd[bank_a] = 1'b1;
+  force_off_rd[bank_b] = 1'b1;
+  force_off_wr[bank_a] = 1'b1;
+  force_off_wr[bank_b] = 1'b1;
+  id_pa                = push_request(1'b1, 1'b0, 1'b1, line_a);
+  id_ha                = push_request(1'b0, 1'b1, 1'b0, line_a);
+  id_pb                = push_request(1'b1, 1'b0, 1'b1, line_b);
+  id_hb                = push_request(1'b0, 1'b1, 1'b0, line_b);
+  wait_queued(id_hb, 40, "Hb");
+  clocks(ReserveSettle);
+  force_off_rd[bank_a] = 1'b0;
+  force_off_rd[bank_b] = 1'b0;
+  clocks(HoldClocks);
+
+  // One write owns the slot, and the other waits
+  slot_a = ents[id_pa].slot;
+  slot_b = ents[id_pb].slot;
+  if (slot_a >= 0 && slot_b >= 0) fail("both writes own a slot");
+  if (slot_a < 0 && slot_b < 0) fail("neither write owns the slot");
+
+  force_off_wr[bank_a] = 1'b0;
+  force_off_wr[bank_b] = 1'b0;
+  wait_issue(id_pa, DirectedBound, "Pa");
+  wait_issue(id_pb, DirectedBound, "Pb");
+  wait_issue(id_ha, DirectedBound, "Ha");
+  wait_issue(id_hb, DirectedBound, "Hb");
+  if (slot_a < 0) slot_a = ents[id_pa].slot;
+  if (slot_b < 0) slot_b = ents[id_pb].slot;
+  if (slot_a != slot_b) fail($sformatf("Pa and Pb merged in slots %0d and %0d", slot_a, slot_b));
+  if (displacements != 0) fail($sformatf("%0d displacements between Pa and Pb", displacements));
+  fill_held.delete();
+  drain(1000, "privileged pair");
+endtask
+
+// Hb holds its reservation first, and the merge READ of Pb is refused. Pa
+// fills the slot with its WRITE refused, and Ha is written in clock Lead of
+// the window, so Pa becomes privileged while it owns the slot. The merge
+// READ of Pb is allowed from clock Lead + offset. Pb may take the slot
+// before Pa is privileged or in the clock after, so Pa loses it at most
+// once, never from an offset past ReserveSettle, and Pb never loses it.
+task automatic privileged_pair_late(dram_addr_t line_a, dram_addr_t line_b, dram_addr_t park,
+                                    int offset, output bit lost);
+  localparam int unsigned HoldClocks = 150;
+  localparam int Lead = 4;
+  localparam int Window = Lead + 12;
+  string what;
+  int    bank_a;
+  int    bank_b;
+  int    id_pa;
+  int    id_pb;
+  int    id_ha;
+  int    id_hb;
+  int    waited;
+  what = $sformatf("Pb allowed %0d clocks after Ha", offset);
+  reset_all();
+  cfg_req.dm_en        = 1'b0;
+  cfg_req.rd_age_limit = 12'd4095;
+  cfg_req.wr_age_limit = 12'd4095;
+  bank_a               = bank_of(line_a);
+  bank_b               = bank_of(line_b);
+  hold_slots_but_one(park);
+
+  force_off_rd[bank_b] = 1'b1;
+  force_off_wr[bank_a] = 1'b1;
+  force_off_wr[bank_b] = 1'b1;
+  id_pb                = push_request(1'b1, 1'b0, 1'b1, line_b);
+  id_hb                = push_request(1'b0, 1'b1, 1'b0, line_b);
+  wait_queued(id_hb, 40, "Hb");
+  clocks(ReserveSettle);
+  id_pa  = push_request(1'b1, 1'b0, 1'b1, line_a);
+  waited = 0;
+  while (!has_merged(
+      id_pa
+  ) && waited < DirectedBound) begin
+    clocks(1);
+    waited++;
+  end
+  if (!has_merged(id_pa)) fail($sformatf("%s: Pa did not fill", what));
+
+  id_ha = -1;
+  for (int c = 0; c < Window; c++) begin
+    if (c == Lead) id_ha = push_request(1'b0, 1'b1, 1'b0, line_a);
+    force_off_rd[bank_b] = (c < Lead + offset);
+    @(posedge clk);
+  end
+  force_off_rd[bank_b] = 1'b0;
+  clocks(HoldClocks);
+
+  force_off_wr[bank_a] = 1'b0;
+  force_off_wr[bank_b] = 1'b0;
+  wait_issue(id_pa, DirectedBound, $sformatf("%s: Pa", what));
+  wait_issue(id_pb, DirectedBound, $sformatf("%s: Pb", what));
+  wait_issue(id_ha, DirectedBound, $sformatf("%s: Ha", what));
+  wait_issue(id_hb, DirectedBound, $sformatf("%s: Hb", what));
+  if (times_displaced(id_pb) != 0) fail($sformatf("%s: Pb lost its slot", what));
+  if (times_displaced(id_pa) > 1) begin
+    fail($sformatf("%s: Pa lost its slot %0d times", what, times_displaced(id_pa)));
+  end
+  if (displacements != times_displaced(id_pa)) fail($sformatf("%s: foreign displacement", what));
+  lost = times_displaced(id_pa) != 0;
+  if (lost && offset > int'(ReserveSettle)) begin
+    fail($sformatf("%s: Pa lost the slot while privileged", what));
+  end
+  fill_held.delete();
+  drain(1000, what);
+endtask
+
+task automatic test_privileged_pair();
+  dram_addr_t line_a;
+  dram_addr_t line_b;
+  dram_addr_t park;
+  bit         lost;
+  int         lost_count;
+  begin_test("Privileged writes never trade a merge slot");
+  line_a = make_addr(0, 0, 2, 3, 7 << BurstBits);
+  line_b = make_addr(0, 1, 2, 4, 9 << BurstBits);
+  park   = make_addr(0, 1, 3, 1, 0);
+  privileged_pair_early(line_a, line_b, park);
+  lost_count = 0;
+  for (int offset = -2; offset <= 10; offset++) begin
+    privileged_pair_late(line_a, line_b, park, offset, lost);
+    if (lost) lost_count++;
+    if (lost) $display("  Pb allowed %0d clocks after Ha: Pa lost the slot", offset);
+    else $display("  Pb allowed %0d clocks after Ha: Pa kept the slot", offset);
+  end
+  if (lost_count == 0) fail("Pb took the slot of Pa at no offset");
+  end_test("Privileged writes never trade a merge slot");
 endtask
 
 // =============================================================================
@@ -2178,6 +2441,8 @@ initial begin
   test_expired_read_dep();
   test_holder_unissuable_hits();
   test_holder_takes_expired_slot();
+  test_slots_of_reserved_bank();
+  test_privileged_pair();
   test_write_burst_limit();
   test_rt_stream_expiry();
   test_bank_group_stream();

@@ -641,7 +641,86 @@ RTL.
      - Only a reservation holder or the write that a holder depends on may
        take a filled slot, and only from a write that is neither. Other
        writes of the top class wait for a free slot and can lose a filled
-       one ("Plasencia-DDRC Microarchitecture", section 5.2).
+       one ("Plasencia-DDRC Microarchitecture", section 5.3).
      - ``unit-sched`` cases "G6 merge slots held by top-class writes", which
        hangs on the RTL before the fix, and "Privileged writes never trade
        a merge slot". ``rmw_rt_race``
+
+1.10 Review of the merge slot and self-refresh entry rules
+----------------------------------------------------------
+
+The merge slot rule of finding G6 and the self-refresh entry that chooses
+each command only once it is legal were reviewed from the requirements, the
+microarchitecture and the interface specification alone. The findings are
+listed below. Twenty-one other cases were worked without a fault, among them
+two privileged writes passing one slot back and forth, a refresh forced on
+rank 1 during the entry of rank 0, a credit kept through self-refresh and a
+clear during each wait of the entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Two ranks, DM off. A privileged write takes a filled slot in the
+       clock after the owner's WRITE was chosen, because the slot table
+       follows the stage-2 register one clock later. The owner's
+       ``merge_free`` then frees the slot under the taker.
+     - none
+     - No fault in the design. Stage 2 also sees the command in its own
+       register, so a slot is never taken in the clock after its WRITE was
+       chosen. The microarchitecture did not say so and now does.
+     - Assertions ``ReadIntoFreeOrFilled`` and ``WriteFromFilled`` of the
+       merge slots, on in every test
+   * - H2
+     - ``SR_REQ`` is cleared in the clock in which rank 0's SRE is chosen.
+       The SRE still reaches the DFI, the entry goes on with rank 1 and then
+       exits, and the specification called any clear before the first SRE
+       an abandon.
+     - high
+     - The specification gives the boundary: a clear accessed three or more
+       clocks before the first SRE is on the DFI abandons the entry, and a
+       later one lets every rank enter, sets ``SR_ACTIVE`` and exits.
+     - ``unit-dfi``
+   * - H3
+     - A quiesce PREA is presented as soon as the drain ends and waits for
+       the last WRITE's recovery. ``SR_REQ`` is cleared meanwhile, and the
+       PREA reaches the DFI about 12 clocks after the clearing write.
+     - high
+     - Each quiesce PREA is chosen only once it is legal and while a request
+       is pending, as the entry's own commands are.
+     - ``unit-dfi``
+   * - H4
+     - A mode-register write requested after the entry's PREAs waits for the
+       exit, but the entry is then abandoned, so no exit follows.
+     - medium
+     - No change of the design. The specification now says that the write
+       runs once the entry is abandoned or self-refresh is left.
+     - No directed test
+   * - H5
+     - ZQCS after every refresh and tREFI = tRFC + tZQCS + 4. Every tick is
+       followed by REF and ZQCS, and SRE is never allowed before the next
+       tick, so the entry never ends, although the specification named
+       tREFI above tRFC + tZQCS as enough.
+     - medium
+     - The specification asks for tREFI of at least tRFC + tZQCS + 24
+       memory clocks, which counts the command latencies and the SRE guard.
+     - ``unit-dfi``
+   * - H6
+     - DM off, one merge slot. The write that a real-time holder depends on
+       is privileged, but the slot is filled by a privileged write of an age
+       holder of another bank, which needs its own write turn. The real-time
+       bound counts no such wait.
+     - medium
+     - None. A second privilege order among the slot owners would remove
+       the wait, but it changes stage 2 of the pick, and the bound is listed
+       as short by this case in the README's known issues. The part of the
+       case where later real-time lines keep the write out of write mode
+       does not occur, because the port holds at most ``RT_MAX_LINES``
+       lines, so its stream stops behind the waiting read.
+     - Not covered

@@ -712,15 +712,16 @@ clear during each wait of the entry.
        memory clocks, which counts the command latencies and the SRE guard.
      - ``unit-dfi``
    * - H6
-     - DM off, one merge slot. The write that a real-time holder depends on
-       is privileged, but the slot is filled by a privileged write of an age
-       holder of another bank, which needs its own write turn. The real-time
-       bound counts no such wait.
+     - A real-time read depends on a queued write, so it is not eligible,
+       while later lines of the real-time port keep another real-time read
+       eligible. The write gets no write turn until it passes its age limit
+       or the write queue reaches its high watermark. With DM off and one
+       merge slot, the write can also wait for a slot filled by a
+       privileged write of an age holder of another bank, which needs a
+       write turn of its own. The real-time bound counts neither wait.
      - medium
-     - None. A second privilege order among the slot owners would remove
-       the wait, but it changes stage 2 of the pick, and the bound is listed
-       as short by this case in the README's known issues. The part of the
-       case where later real-time lines keep the write out of write mode
-       does not occur, because the port holds at most ``RT_MAX_LINES``
-       lines, so its stream stops behind the waiting read.
+     - None in this revision. Letting the write that a real-time holder
+       depends on start a turn against the stream, and take a slot from an
+       age holder's write, would change the direction control and stage 2
+       of the pick. Both waits are listed in the README's known issues.
      - Not covered

@@ -117,17 +117,28 @@ rules and the park order that case 10 required are stated in section 4.3 of
 
 The model leaves out the address map, the burst split, arbitration and the
 real-time reserve, which change the order of events but not the rules. It
-leaves out the stop of admission, DM on, and the taking of a filled merge
-slot by a reserved write, which needs two queued lines. With one line, the
-release on a WRITE to the same column of another row is not modelled. The
-scheduler's choice is free, so the direction and bank rules are in the pick
-model. The endless stream of ``pdc_hazard_stream`` has at most three writes
-in flight over three ports, because a fourth write number makes the run
-exceed five minutes. Its progress property asks only that an idle state stays
+leaves out the stop of admission and DM on. With one line, the release on a
+WRITE to the same column of another row is not modelled. The scheduler's
+choice is free, so the direction and bank rules are in the pick model. The
+endless stream of ``pdc_hazard_stream`` has at most three writes in flight
+over three ports, because a fourth write number makes the run exceed five
+minutes. Its progress property asks only that an idle state stays
 reachable, which does not rule out starvation, so the overtaking bound is
 what shows that a parked write is answered under an endless stream. The
 map_arb unit testbench checks the admission stop with a held line and the
 answer under an endless same-line stream.
+
+The model does not check the rule for taking a filled merge slot (section
+5.3 of "Plasencia-DDRC Microarchitecture"). With one line at most one write
+is queued, so its single slot is never contested, and it has no banks, rows
+or reservations, so no write is privileged. The pick model has the
+reservations but no merge slots (section 3.5). The case that the rule must
+handle needs one merge slot and four requests to one bank. Partial write W1
+of row 1 fills the slot, partial write W2 of row 0 has none, a real-time
+read of the line of W1 is queued, and a real-time read of the line of W2
+holds the bank with row 0 open. If every write that a real-time read depends
+on kept its slot, W2 could never take the slot and W1 could never reopen
+row 1, so nothing would issue again.
 
 3. Pick pipeline model
 ======================
@@ -310,15 +321,15 @@ until its CAS, so the model allows more real-time traffic than the port does.
 3.5 Omissions
 -------------
 
-The model leaves out merge READs and merge slots, refresh and the rank block,
-a second rank, urgency raised by a held write lookup, ``legal_next`` (stage 1
-treats every command as legal in the next clock), read FIFO back-pressure,
-the write turn against a real-time stream, more than three requests in
-``pdc_pick``, ``pdc_pick_rows``, ``pdc_pick_run`` and the mixed runs, more
-than six requests in ``pdc_pick_bank`` and more than five in
-``pdc_pick_limit``. In ``pdc_pick_bank`` every read depends on the queued
-write, and writes are queued one at a time. ``pdc_pick_limit`` sends no
-write to bank 0 and no request to bank 1 but the first.
+The model leaves out merge READs and merge slots (section 2.4), refresh and
+the rank block, a second rank, urgency raised by a held write lookup,
+``legal_next`` (stage 1 treats every command as legal in the next clock),
+read FIFO back-pressure, the write turn against a real-time stream, more
+than three requests in ``pdc_pick``, ``pdc_pick_rows``, ``pdc_pick_run`` and
+the mixed runs, more than six requests in ``pdc_pick_bank`` and more than
+five in ``pdc_pick_limit``. In ``pdc_pick_bank`` every read depends on the
+queued write, and writes are queued one at a time. ``pdc_pick_limit`` sends
+no write to bank 0 and no request to bank 1 but the first.
 
 Lines of two banks that share a count (design review C7) are not reached by
 ``make model``. The smallest run that shows them needs five requests over

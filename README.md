@@ -299,6 +299,23 @@ with its reason.
   nothing, because the CAS carries no row. It costs one lookup.
 - A WRAP read that returns to its first line takes a second read-buffer slot
   for the record of its return visit.
+- The real-time bound of section 4 counts no wait of a write that a
+  real-time read depends on for a turn against the real-time stream. While
+  later lines of the real-time port keep a real-time read eligible, that
+  write gets a turn only once it passes `WR_AGE_LIMIT` or the write queue
+  reaches `WQ_HIGH`. With DM off it can also wait for a merge slot filled by
+  the write of an age holder of another bank. Both waits were found by
+  reading the rules ("Plasencia-DDRC Design Review", finding H6), no test
+  provokes them, and the direction control and the pick were not changed for
+  them in this revision.
+- A T_REFI below tRFC + tZQCS + 24 memory clocks is accepted by the register
+  block, but a self-refresh entry may then never end ("Plasencia-DDRC
+  Interface Specification", section 10.3).
+- A mode-register write requested after the self-refresh entry's PREAs and
+  followed by a cleared `SR_REQ` has no directed test.
+- Neither Murphi model has merge slots, so the merge slot rule is checked by
+  the scheduler bench and the top-level tests only ("Plasencia-DDRC Protocol
+  Models", section 2.4).
 - The real-time bound of section 4 counts the maintenance window of one rank.
   On a two-rank build a pending refresh of the other rank also stops row
   commands, so a second window can fall in one read's wait. No bound is

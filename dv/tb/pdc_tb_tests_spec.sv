@@ -849,6 +849,212 @@ package pdc_tb_spec_tests_pkg;
   endclass
 
   // ===========================================================================
+  // Read-modify-write racing the real-time port
+  // ===========================================================================
+
+  // DM off from init, so every partial line of port 1 is merged while port 0
+  // reads the same six lines as the real-time port. Three lines share one
+  // bank at different rows, so merges and real-time reads meet on row
+  // conflicts as well as on line hazards.
+  class test_rmw_rt_race extends pdc_tb_spec_test;
+    localparam int unsigned TrafficClocks = 100000;
+    localparam int unsigned CommandLimit = 4000;
+    localparam int unsigned WaitLimit = 20000;
+    localparam int unsigned SharedBankGroup = 1;
+    localparam int unsigned SharedBank = 2;
+
+    longint unsigned lines           [$];
+    int unsigned     rows            [3];
+    bit              drained;
+    longint unsigned longest_wait;
+    longint unsigned longest_silence;
+    int unsigned     partial_writes;
+    int unsigned     port1_reads;
+    int unsigned     port0_reads;
+
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    // Six lines, the first three in one bank of rank 0
+    function void pick_lines();
+      rows = '{16'h7F56, 16'h8C13, 0};
+      do rows[2] = $urandom_range(0, 16'hFFFF); while (rows[2] inside {rows[0], rows[1]});
+      lines.delete();
+      foreach (rows[i])
+      lines.push_back(compose(0, SharedBankGroup, SharedBank, rows[i], $urandom_range(0, 127)));
+      while (lines.size() < 6) begin
+        longint unsigned addr = ({$urandom, $urandom} & capacity_mask()) & ~64'(LineBytes - 1);
+        if (!(addr inside {lines})) lines.push_back(addr);
+      end
+
+      foreach (lines[i]) begin
+        dram_location_t location = map_address(lines[i]);
+        tb_info($sformatf(
+                "line %0d at 0x%09h: rank %0d bank group %0d bank %0d row 0x%04h column %0d",
+                i,
+                lines[i],
+                location.rank,
+                location.bank_group,
+                location.bank,
+                location.row,
+                location.column
+                ));
+        if (i < 3 && (location.rank != 0 || location.bank_group != SharedBankGroup ||
+                      location.bank != SharedBank || location.row != rows[i]))
+          tb_error($sformatf(
+                   "line 0x%09h is not in the shared bank at row 0x%04h", lines[i], rows[i]));
+      end
+    endfunction
+
+    function longint unsigned any_line();
+      return lines[$urandom_range(0, lines.size()-1)];
+    endfunction
+
+    // INCR of one to four beats inside one line, narrow or with sparse strobes
+    function pdc_tb_txn partial_write();
+      pdc_tb_txn   txn = new();
+      int unsigned full_size = $clog2(build.bus_bytes);
+      bit          narrow = $urandom_range(1);
+      int unsigned slots;
+
+      txn.write = 1;
+      txn.port  = 1;
+      txn.id    = $urandom_range(0, 3);
+      txn.burst = BurstIncr;
+      txn.size  = narrow ? $urandom_range(0, full_size - 1) : full_size;
+      slots     = LineBytes >> txn.size;
+      txn.len   = $urandom_range(0, ((slots < 4) ? slots : 4) - 1);
+      txn.addr  = any_line() + (longint'($urandom_range(0, slots - txn.len - 1)) << txn.size);
+      fill_data(txn, !narrow || $urandom_range(1));
+      return txn;
+    endfunction
+
+    function int unsigned data_commands();
+      return dfi_counts[DfiAct] + dfi_counts[DfiPre] + dfi_counts[DfiRd] + dfi_counts[DfiWr];
+    endfunction
+
+    // Fails once requests are open and either no ACT, PRE, READ or WRITE has
+    // been sent for CommandLimit clocks, or one request has waited WaitLimit
+    // clocks. Maintenance alone does not count as progress. Port 1 read lines
+    // enter the queue only with RT_RESERVE entries free after them, so at DQ
+    // 16 and depth 8 they wait for an empty queue, and passing runs showed
+    // waits near 8,000 clocks. WaitLimit is set well above that.
+    task watch_progress();
+      int unsigned     commands = data_commands();
+      longint unsigned last_command = cycle;
+
+      while (!drained) begin
+        pdc_tb_txn oldest = null;
+
+        @(negedge env.sys.clk);
+        if (data_commands() != commands) begin
+          commands     = data_commands();
+          last_command = cycle;
+        end
+        for (int p = 0; p < 2; p++) begin
+          pdc_tb_axi_master master = env.axi[p];
+          if (master.writes_accepted.size() > 0 &&
+              (oldest == null || master.writes_accepted[0].addr_cycle < oldest.addr_cycle))
+            oldest = master.writes_accepted[0];
+          foreach (master.reads_accepted[id]) begin
+            if (master.reads_accepted[id].size() > 0 &&
+                (oldest == null || master.reads_accepted[id][0].addr_cycle < oldest.addr_cycle))
+              oldest = master.reads_accepted[id][0];
+          end
+        end
+        if (oldest == null) begin
+          last_command = cycle;
+          continue;
+        end
+        if (cycle - oldest.addr_cycle > longest_wait) longest_wait = cycle - oldest.addr_cycle;
+        if (cycle - last_command > longest_silence) longest_silence = cycle - last_command;
+        if (cycle - last_command > CommandLimit || longest_wait > WaitLimit) begin
+          report_stall(oldest, last_command);
+          return;
+        end
+      end
+    endtask
+
+    task report_stall(pdc_tb_txn oldest, longint unsigned last_command);
+      bit [31:0] status;
+
+      env.report_ports();
+      env.reg_read("STATUS", status);
+      env.fail($sformatf(
+               "no progress: last ACT, PRE, READ or WRITE at %0d, oldest request %s waiting since %0d, init done at %0d, STATUS 0x%08h",
+               last_command,
+               oldest.describe(),
+               oldest.addr_cycle,
+               init_late,
+               status
+               ));
+    endtask
+
+    function int unsigned shared_bank_rows();
+      bit seen[int unsigned];
+      foreach (dfi_log[i]) begin
+        if (dfi_log[i].cmd == DfiAct && dfi_log[i].rank == 0 &&
+            dfi_log[i].bank_group == SharedBankGroup && dfi_log[i].bank == SharedBank)
+          seen[dfi_log[i].address&16'hFFFF] = 1;
+      end
+      return seen.size();
+    endfunction
+
+    virtual task run();
+      int unsigned reads_before;
+      int unsigned writes_before;
+
+      if (build.ports < 2) begin
+        tb_error("rmw_rt_race needs two ports");
+        return;
+      end
+      env.overrides["MR5"] = 0;
+      start_up(1, 1);
+      expect_mode(0);
+      pick_lines();
+      set_backpressure(0, 0);
+      env.axi[0].max_reads  = 4;
+      env.axi[1].max_writes = 24;
+      reads_before          = dfi_counts[DfiRd];
+      writes_before         = dfi_counts[DfiWr];
+
+      fork
+        watch_progress();
+      join_none
+
+      // Port 0 starts a line in 10 % of clocks below four in flight, port 1
+      // sends in half of the clocks
+      repeat (TrafficClocks) begin
+        if (env.axi[0].pending() < 4 && $urandom_range(99) < 10) begin
+          env.axi[0].send(line_txn(0, 0, any_line(), $urandom_range(0, 3)));
+          port0_reads++;
+        end
+        if (env.axi[1].pending() < 32 && $urandom_range(1)) begin
+          if ($urandom_range(1)) begin
+            env.axi[1].send(partial_write());
+            partial_writes++;
+          end else begin
+            env.axi[1].send(line_txn(0, 1, any_line(), $urandom_range(0, 3)));
+            port1_reads++;
+          end
+        end
+        @(negedge env.sys.clk);
+      end
+      env.drain();
+      drained = 1;
+
+      $display(
+          "rmw_rt_race: %0d partial writes and %0d line reads on port 1, %0d line reads on port 0, %0d READ and %0d WRITE, %0d rows opened in the shared bank, longest wait %0d clocks, longest silence %0d clocks",
+          partial_writes, port1_reads, port0_reads, dfi_counts[DfiRd] - reads_before,
+          dfi_counts[DfiWr] - writes_before, shared_bank_rows(), longest_wait, longest_silence);
+      if (partial_writes < 40 || port0_reads < 500)
+        tb_error("too few partial writes or real-time reads to race");
+      if (shared_bank_rows() < 3) tb_error("the three rows of the shared bank were not all opened");
+    endtask
+  endclass
+
+  // ===========================================================================
   // Factory
   // ===========================================================================
 
@@ -892,6 +1098,10 @@ package pdc_tb_spec_tests_pkg;
       end
       "spec_self_refresh": begin
         test_spec_self_refresh test = new(env);
+        return test;
+      end
+      "rmw_rt_race": begin
+        test_rmw_rt_race test = new(env);
         return test;
       end
       default: return null;

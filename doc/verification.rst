@@ -214,6 +214,10 @@ Test                   Stimulus and check
 ``target3``            data bus busy for sequential reads in map modes 1, 0 and
                        2
 ``partial_race``       partial writes with DM off racing reads of the line
+``rmw_rt_race``        DM off, real-time reads of six lines, three in one
+                       bank, racing another port's partial writes and reads
+                       of them. Every request must be answered, with no
+                       command gap of 4,000 clocks while requests are open
 ``refresh_drain``      refresh falling due during a write drain with the
                        real-time row open
 ``one_bank_group``     all traffic in bank group 0

@@ -395,7 +395,8 @@ Target             Builds
                    one and two ranks, depths 8 to 32 and one to four ports
 ``unit-sched``     default, and DQ 16 x8 with two ranks at depth 8
 ``unit-timing``    x16 and x8, one and two ranks
-``unit-dfi``       default, ``pdc_dfi`` with ``pdc_maint``
+``unit-dfi``       ``pdc_dfi`` with ``pdc_maint`` at two ranks, and a one-rank
+                   ``pdc_maint`` switched in for the cases that need it
 ``unit-datapath``  default, DQ 32 with three ports and two merge slots, DQ 16
                    with one port and one slot
 ``unit-csr``       four ports at depth 32, two ports at depth 16, one port at
@@ -440,7 +441,24 @@ Target             Checks
 ``unit-dfi``       command encoding on both phases, write and read enable,
                    data, mask, fetch and ODT timing at several latencies, read
                    capture and tag pairing, unexpected read data, init, refresh
-                   debt, self-refresh and mode-register writes
+                   debt, self-refresh and mode-register writes. The
+                   self-refresh entry is checked against the refresh count,
+                   against clears of ``SR_REQ`` during its REF and ZQCS and in
+                   every clock in which the last WRITE's recovery (CWL + 4 +
+                   tWR) holds the quiesce PREA, and against clears swept
+                   across the first SRE on one and two ranks. At tREFI = tRFC
+                   + tZQCS + 24 with a ZQCS after every REF, each rank must
+                   take SRE within (L + 2) tREFI of the start of its entry,
+                   where L is the age in memory clocks of its oldest owed
+                   refresh. The specification gives the entry no time, so the
+                   bound assumes only that a REF and its ZQCS take less than
+                   tREFI, without which a late rank could never finish. On two
+                   ranks, rank 1 keeps counting through a long entry of rank
+                   0, and in one run its count wraps and it takes SRE owing
+                   refreshes. These runs are listed as
+                   ``unit-dfi/entry_refi_two_ranks``, and failures of a case
+                   listed in ``dv/tests/known_failing.txt`` are counted apart
+                   as known
 ``unit-datapath``  every output in every clock against reference DM, DBI, merge
                    and routing functions, in every write mode with read DBI off
                    and on

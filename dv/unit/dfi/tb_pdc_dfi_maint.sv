@@ -60,6 +60,9 @@ module tb_pdc_dfi_maint;
   int                                              passed = 0;
   int                                              failed = 0;
   int                                              print_from = 0;
+  int                                              known_failed = 0;
+  string                                           known_case = "";
+  string                                           known_list           [string];
 
   cfg_t                                            cfg;
   ctrl_cmd_t                                       ctrl;
@@ -112,6 +115,23 @@ module tb_pdc_dfi_maint;
   logic          [ RanksMax-1:0]                   rank_block;
   logic                                            maint_cmd_valid;
   dram_cmd_t                                       maint_cmd;
+  bit                                              one_rank = 1'b0;
+  logic                                            two_rank_rst_n;
+  logic                                            one_rank_rst_n;
+  maint_status_t                                   two_rank_status;
+  maint_status_t                                   one_rank_status;
+  dfi_ctrl_t                                       two_rank_dfi_ctrl;
+  dfi_ctrl_t                                       one_rank_dfi_ctrl;
+  logic                                            two_rank_admit_en;
+  logic                                            one_rank_admit_en;
+  logic                                            two_rank_port_enable;
+  logic                                            one_rank_port_enable;
+  logic          [ RanksMax-1:0]                   two_rank_block;
+  logic          [ RanksMax-1:0]                   one_rank_block;
+  logic                                            two_rank_cmd_valid;
+  logic                                            one_rank_cmd_valid;
+  dram_cmd_t                                       two_rank_cmd;
+  dram_cmd_t                                       one_rank_cmd;
   logic                                            maint_cmd_ready;
   logic          [ RanksMax-1:0]                   rank_idle;
   logic                                            queues_empty;
@@ -171,21 +191,56 @@ module tb_pdc_dfi_maint;
       .dfi_init_complete_i(dfi_init_complete)
   );
 
+  // The one-rank sequencer takes the place of the two-rank one while
+  // one_rank is set, and the other is held in reset. The DFI stays two ranks
+  // wide, with rank 1 never selected and its CKE low.
+  assign two_rank_rst_n  = rst_n && !one_rank;
+  assign one_rank_rst_n  = rst_n && one_rank;
+  assign status          = one_rank ? one_rank_status : two_rank_status;
+  assign maint_dfi_ctrl  = one_rank ? one_rank_dfi_ctrl : two_rank_dfi_ctrl;
+  assign admit_en        = one_rank ? one_rank_admit_en : two_rank_admit_en;
+  assign port_enable     = one_rank ? one_rank_port_enable : two_rank_port_enable;
+  assign rank_block      = one_rank ? one_rank_block : two_rank_block;
+  assign maint_cmd_valid = one_rank ? one_rank_cmd_valid : two_rank_cmd_valid;
+  assign maint_cmd       = one_rank ? one_rank_cmd : two_rank_cmd;
+
   pdc_maint #(
       .RANKS(Ranks)
   ) u_maint (
       .clk_i              (clk),
-      .rst_ni             (rst_n),
+      .rst_ni             (two_rank_rst_n),
       .cfg_i              (cfg),
       .ctrl_i             (ctrl),
-      .status_o           (status),
-      .dfi_ctrl_o         (maint_dfi_ctrl),
+      .status_o           (two_rank_status),
+      .dfi_ctrl_o         (two_rank_dfi_ctrl),
       .dfi_init_complete_i(dfi_init_complete),
-      .admit_en_o         (admit_en),
-      .port_enable_o      (port_enable),
-      .rank_block_o       (rank_block),
-      .maint_cmd_valid_o  (maint_cmd_valid),
-      .maint_cmd_o        (maint_cmd),
+      .admit_en_o         (two_rank_admit_en),
+      .port_enable_o      (two_rank_port_enable),
+      .rank_block_o       (two_rank_block),
+      .maint_cmd_valid_o  (two_rank_cmd_valid),
+      .maint_cmd_o        (two_rank_cmd),
+      .maint_cmd_ready_i  (maint_cmd_ready),
+      .rank_idle_i        (rank_idle),
+      .queues_empty_i     (queues_empty),
+      .rd_inflight_empty_i(rd_inflight_empty),
+      .legal_now_i        (legal_now)
+  );
+
+  pdc_maint #(
+      .RANKS(1)
+  ) u_maint_one (
+      .clk_i              (clk),
+      .rst_ni             (one_rank_rst_n),
+      .cfg_i              (cfg),
+      .ctrl_i             (ctrl),
+      .status_o           (one_rank_status),
+      .dfi_ctrl_o         (one_rank_dfi_ctrl),
+      .dfi_init_complete_i(dfi_init_complete),
+      .admit_en_o         (one_rank_admit_en),
+      .port_enable_o      (one_rank_port_enable),
+      .rank_block_o       (one_rank_block),
+      .maint_cmd_valid_o  (one_rank_cmd_valid),
+      .maint_cmd_o        (one_rank_cmd),
       .maint_cmd_ready_i  (maint_cmd_ready),
       .rank_idle_i        (rank_idle),
       .queues_empty_i     (queues_empty),
@@ -200,6 +255,11 @@ module tb_pdc_dfi_maint;
   function automatic void check(input bit ok, input string what);
     if (ok) begin
       passed++;
+    end else if (known_case != "") begin
+      known_failed++;
+      if (known_failed <= ErrorPrintLimit) begin
+        $display("KNOWN clock %0d: %s", cyc, what);
+      end
     end else begin
       failed++;
       // The first few failures of a test are printed past the overall limit
@@ -207,6 +267,34 @@ module tb_pdc_dfi_maint;
         $display("FAIL clock %0d: %s", cyc, what);
       end
     end
+  endfunction
+
+  // Known failures, listed by name as for the top-level runs. The make
+  // targets run the bench from the top of the tree.
+  task automatic read_known_list();
+    int    fd;
+    string line;
+    fd = $fopen("dv/tests/known_failing.txt", "r");
+    if (fd == 0) return;
+    forever begin
+      string name;
+      if ($fgets(line, fd) == 0) break;
+      if ($sscanf(line, "%s", name) == 1 && name[0] != "#") known_list[name] = line;
+    end
+    $fclose(fd);
+  endtask
+
+  // Failures inside a listed case count as known, and a listed case that
+  // passes is reported
+  function automatic void known_case_begin(input string name);
+    known_case = known_list.exists(name) ? name : "";
+  endfunction
+
+  function automatic void known_case_end(input int known_at_start);
+    if (known_case != "" && known_failed == known_at_start) begin
+      $display("  passed, but listed as known failing: %s", known_case);
+    end
+    known_case = "";
   endfunction
 
   // Register reset values of the register header
@@ -513,9 +601,11 @@ module tb_pdc_dfi_maint;
   // a random 0 to 8 otherwise. A command taken in clock k is on the DFI in
   // clock k + 1, so distances are counted between issue clocks. As the
   // scheduler does, a command is taken in the first clock in which it is
-  // legal on the phase opposite the READ.
+  // legal on the phase opposite the READ. A WRITE also keeps PREA of its
+  // rank off until CWL + 4 + tWR after it, in both modes.
   bit     timed_legality = 1'b0;
   longint rank_free_mc          [Ranks];
+  longint recovery_mc           [Ranks];
   bit     rank_in_sr            [Ranks];
   bit     accept_now = 1'b0;
   bit     accept_phase = 1'b0;
@@ -560,7 +650,13 @@ module tb_pdc_dfi_maint;
     #1;
     if (!rst_n) begin
       rank_free_mc = '{default: 0};
+      recovery_mc  = '{default: 0};
       rank_in_sr   = '{default: 1'b0};
+    end
+
+    // Write recovery from the WRITE in the DFI command register
+    if (cas_sent.valid && cas_sent.op == CMD_WR) begin
+      recovery_mc[cas_sent.rank] = 2 * cyc + cas_sent.phase + cfg.cwl + 4 + cfg.wr;
     end
 
     // Answers for this clock from the commands of earlier clocks
@@ -568,7 +664,7 @@ module tb_pdc_dfi_maint;
       for (int p = 0; p < Phases; p++) begin
         bit ok;
         ok                      = (2 * cyc + p >= rank_free_mc[r]);
-        legal_now.prea[r][p]    = ok && !rank_in_sr[r];
+        legal_now.prea[r][p]    = ok && !rank_in_sr[r] && (2 * cyc + p >= recovery_mc[r]);
         legal_now.ref_cmd[r][p] = ok && !rank_in_sr[r];
         legal_now.mrs[r][p]     = ok && !rank_in_sr[r];
         legal_now.zq[r][p]      = ok && !rank_in_sr[r];
@@ -1124,6 +1220,11 @@ module tb_pdc_dfi_maint;
   bit     sr_active_before = 1'b0;
   int     event_cursor = 0;
   bit     check_refresh = 1'b0;
+  bit     owed_limit_holds = 1'b1;
+
+  function automatic int ranks_in_use();
+    return one_rank ? 1 : int'(Ranks);
+  endfunction
 
   function automatic int force_limit();
     if (!cfg.refresh_en || cfg.ref_postpone > 8) return 8;
@@ -1144,7 +1245,7 @@ module tb_pdc_dfi_maint;
       if (sr_active_before && !status.sr_active) begin
         model_run    = 1'b1;
         next_tick_mc = 2 * cyc + cfg.refi;
-        counting     = '{default: 1'b1};
+        for (int r = 0; r < Ranks; r++) counting[r] = (r < ranks_in_use());
       end
       sr_active_before = status.sr_active;
 
@@ -1163,13 +1264,15 @@ module tb_pdc_dfi_maint;
             if (!counting[r]) continue;
             debt[r]++;
             catching_up[r] = catching_up[r] && (debt[r] > force_limit());
-            check(debt[r] <= (catching_up[r] ? 8 : force_limit()), $sformatf(
-                  "rank %0d owes %0d refreshes, limit %0d, tick at mc %0d",
-                  r,
-                  debt[r],
-                  force_limit(),
-                  next_tick_mc
-                  ));
+            if (owed_limit_holds) begin
+              check(debt[r] <= (catching_up[r] ? 8 : force_limit()), $sformatf(
+                    "rank %0d owes %0d refreshes, limit %0d, tick at mc %0d",
+                    r,
+                    debt[r],
+                    force_limit(),
+                    next_tick_mc
+                    ));
+            end
           end
           next_tick_mc += cfg.refi;
         end
@@ -1377,7 +1480,7 @@ module tb_pdc_dfi_maint;
       zqcs_done[r]   = 0;
       zqcs_wanted[r] = 1'b0;
       catching_up[r] = 1'b0;
-      counting[r]    = 1'b1;
+      counting[r]    = (r < ranks_in_use());
       model_in_sr[r] = 1'b0;
     end
     tick_log.delete();
@@ -1813,6 +1916,476 @@ module tb_pdc_dfi_maint;
   endtask
 
   // ===========================================================================
+  // Tests 12 to 14: clears against write recovery and the first SRE, and the
+  // tREFI that the entry needs
+  // ===========================================================================
+
+  // Fresh init on one or two ranks. The sequencers are swapped only in reset.
+  task automatic restart_for_entry(input bit single);
+    check_refresh = 1'b0;
+    log_events    = 1'b0;
+    @(negedge clk);
+    rst_n    = 1'b0;
+    one_rank = single;
+    init_for_entry();
+  endtask
+
+  function automatic int events_before(input event_e kind, input int rank, input int from,
+                                       input longint mc);
+    int n;
+    n = 0;
+    for (int i = from; i < events.size(); i++) begin
+      if (events[i].kind == kind && events[i].rank == rank && events[i].mc < mc) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic longint first_event_mc(input event_e kind, input int from);
+    for (int i = from; i < events.size(); i++) begin
+      if (events[i].kind == kind) return events[i].mc;
+    end
+    return -1;
+  endfunction
+
+  // Runs on after a clear until admission is back, which after a finished
+  // entry means after the exit
+  task automatic run_after_clear(output longint admit_cyc, output bit active_seen);
+    admit_cyc   = -1;
+    active_seen = status.sr_active;
+    for (int c = 0; c < 3000 && admit_cyc < 0; c++) begin
+      next_drive();
+      active_seen |= status.sr_active;
+      if (admit_en && rank_block[Ranks-1:0] == '0) admit_cyc = cyc;
+    end
+    repeat (40) next_drive();
+  endtask
+
+  // The access clock of the clearing write is the clock before the one in
+  // which ctrl shows SR_REQ low. The entry is abandoned when that clock is
+  // at least three clocks before the first SRE on the DFI, and otherwise
+  // every rank enters and leaves self-refresh. sre_ref_cyc is the clock of
+  // the first SRE without the clear, or -1 where it is not known.
+  task automatic check_clear(input int from, input longint clear_cyc, input longint admit_cyc,
+                             input bit active_seen, input longint sre_ref_cyc, output bit finished);
+    longint access_cyc;
+    longint first_sre;
+    access_cyc = clear_cyc - 1;
+    first_sre  = first_event_mc(EvSre, from);
+    finished   = (first_sre >= 0);
+
+    // Finished entry
+    if (finished) begin
+      check(access_cyc >= first_sre / 2 - 2, $sformatf(
+            "entry finished after a clear in clock %0d, %0d clocks before the first SRE",
+            access_cyc,
+            first_sre / 2 - access_cyc
+            ));
+      for (int r = 0; r < ranks_in_use(); r++) begin
+        longint sre_mc;
+        longint srx_mc;
+        sre_mc = -1;
+        srx_mc = -1;
+        for (int i = from; i < events.size(); i++) begin
+          if (events[i].rank == r && events[i].kind == EvSre) sre_mc = events[i].mc;
+          if (events[i].rank == r && events[i].kind == EvSrx) srx_mc = events[i].mc;
+        end
+        check(count_events(EvSre, r, from) == 1 && count_events(EvSrx, r, from) == 1, $sformatf(
+              "rank %0d has one SRE and one SRX after a late clear", r));
+        check(srx_mc >= sre_mc + cfg.ckesr, $sformatf(
+              "rank %0d SRX %0d memory clocks after its SRE", r, srx_mc - sre_mc));
+      end
+      check(active_seen, "SR_ACTIVE set after a late clear");
+      check(admit_cyc >= 0 && !status.sr_active, "self-refresh left after a late clear");
+      return;
+    end
+
+    // Abandoned entry
+    if (sre_ref_cyc >= 0) begin
+      check(access_cyc <= sre_ref_cyc - 3, $sformatf(
+            "entry abandoned after a clear in clock %0d, %0d clocks before the SRE",
+            access_cyc,
+            sre_ref_cyc - access_cyc
+            ));
+    end
+    check(!active_seen, "SR_ACTIVE set in an abandoned entry");
+    check(admit_cyc >= 0 && admit_cyc <= clear_cyc + 10, $sformatf(
+          "admission %0d clocks after the clear", admit_cyc - clear_cyc));
+    for (int i = from; i < events.size(); i++) begin
+      dram_event_t ev;
+      ev = events[i];
+      if (ev.kind inside {EvPrea, EvRef, EvZqcs, EvSre}) begin
+        check(ev.mc <= 2 * (access_cyc + 2) + 1, $sformatf(
+              "%s to rank %0d at mc %0d after a clear in clock %0d",
+              ev.kind.name(),
+              ev.rank,
+              ev.mc,
+              access_cyc
+              ));
+      end
+    end
+  endtask
+
+  // The last queued WRITE goes out during the drain, and SR_REQ is cleared
+  // offset clocks after it is on the DFI
+  task automatic clear_in_recovery(input int rank, input int lead, input int offset,
+                                   output bit held);
+    int     from;
+    bit     write_phase;
+    bit     active_seen;
+    bit     finished;
+    longint write_mc;
+    longint recovery_end;
+    longint clear_cyc;
+    longint admit_cyc;
+
+    entry_cfg();
+    cfg.refi = 8320;
+    restart_for_entry(1'b0);
+    queues_empty = 1'b0;
+    from         = events.size();
+    repeat (4) next_drive();
+    ctrl.sr_req = 1'b1;
+    repeat (lead) next_drive();
+
+    write_phase = 1'((cfg.tphy_wrlat + cfg.tphy_wrdata) % 2);
+    bench_cas   = make_cmd(CMD_WR, write_phase, rank, 1, 2, 8, make_tag(1));
+    write_mc    = 2 * (cyc + 1) + write_phase;
+    next_drive();
+    bench_cas    = '0;
+    queues_empty = 1'b1;
+    recovery_end = write_mc + cfg.cwl + 4 + cfg.wr;
+    repeat (offset) next_drive();
+
+    ctrl.sr_req = 1'b0;
+    clear_cyc = cyc;
+
+    // Quiesce under way, lower ranks precharged, and this rank's PREA not
+    // legal in the clear's own clock or the one after
+    held = (rank_block[Ranks-1:0] == '1) && (2 * clear_cyc + 1 < recovery_end) &&
+        (events_before(EvPrea, rank, from, 2 * clear_cyc + 2) == 0);
+    for (int r = 0; r < rank; r++) begin
+      held = held && (events_before(EvPrea, r, from, 2 * clear_cyc) == 1);
+    end
+
+    run_after_clear(admit_cyc, active_seen);
+    check_clear(from, clear_cyc, admit_cyc, active_seen, -1, finished);
+  endtask
+
+  task automatic test_clear_in_recovery();
+    int failures_at_start;
+    int clears;
+    int held_count;
+
+    $display("test: SR_REQ cleared while write recovery holds the quiesce PREA");
+    failures_at_start = failed;
+    print_from        = failed;
+    clears            = 0;
+    held_count        = 0;
+    // The WRITE goes out inside and after the drain guard
+    for (int rank = 0; rank < Ranks; rank++) begin
+      for (int lead = 2; lead <= 10; lead += 8) begin
+        for (int offset = 0; offset <= 24; offset++) begin
+          bit held;
+          clear_in_recovery(rank, lead, offset, held);
+          clears++;
+          held_count += int'(held);
+        end
+      end
+    end
+    check_refresh = 1'b0;
+    $display("  %0d clears, %0d while write recovery held the PREA", clears, held_count);
+    check(held_count > 0, "a clear while write recovery held the quiesce PREA");
+    $display("  %0d failures", failed - failures_at_start);
+  endtask
+
+  // SR_REQ set lead clocks after INIT_DONE and held until SR_ACTIVE. Every
+  // run with the same lead is the same up to a clear, so this run gives the
+  // SRE clocks that the sweep is checked against.
+  task automatic sre_reference(input bit single, input int lead, output longint first_sre_rel,
+                               output longint last_sre_rel);
+    int     from;
+    bit     active_seen;
+    longint request_cyc;
+    longint admit_cyc;
+
+    restart_for_entry(single);
+    from = events.size();
+    repeat (lead) next_drive();
+    ctrl.sr_req = 1'b1;
+    request_cyc = cyc;
+    for (int c = 0; c < 3000 && !status.sr_active; c++) next_drive();
+    check(status.sr_active, "self-refresh entered without a clear");
+    first_sre_rel = first_event_mc(EvSre, from) / 2 - request_cyc;
+    last_sre_rel  = events[events.size()-1].mc / 2 - request_cyc;
+    ctrl.sr_req   = 1'b0;
+    run_after_clear(admit_cyc, active_seen);
+  endtask
+
+  // As sre_reference, with SR_REQ cleared offset clocks after it was set
+  task automatic clear_near_sre(input bit single, input int lead, input int offset,
+                                input longint first_sre_rel, output bit finished);
+    int     from;
+    bit     active_seen;
+    longint request_cyc;
+    longint clear_cyc;
+    longint admit_cyc;
+
+    restart_for_entry(single);
+    from = events.size();
+    repeat (lead) next_drive();
+    ctrl.sr_req = 1'b1;
+    request_cyc = cyc;
+    repeat (offset) next_drive();
+    ctrl.sr_req = 1'b0;
+    clear_cyc   = cyc;
+    run_after_clear(admit_cyc, active_seen);
+    check_clear(from, clear_cyc, admit_cyc, active_seen, request_cyc + first_sre_rel, finished);
+  endtask
+
+  // The clear is swept across the clocks around the first SRE. The entry
+  // reaches SRE at once, meets a tick just before its SRE, or owes a
+  // refresh from its start.
+  task automatic test_clear_at_sre();
+    int     failures_at_start;
+    int     leads             [3] = '{10, 180, 194};
+    int     last_abandoning;
+    int     first_finishing;
+    int     between_ranks;
+    int     abandoned;
+    int     finished_count;
+    longint first_sre_rel;
+    longint last_sre_rel;
+
+    $display("test: SR_REQ cleared around the first SRE");
+    failures_at_start = failed;
+    print_from        = failed;
+    for (int single = 1; single >= 0; single--) begin
+      last_abandoning = 0;
+      first_finishing = 0;
+      between_ranks   = 0;
+      abandoned       = 0;
+      finished_count  = 0;
+      foreach (leads[k]) begin
+        entry_cfg();
+        cfg.zqcs_en = 1'b1;
+        sre_reference(single[0], leads[k], first_sre_rel, last_sre_rel);
+        $display("  %0d ranks, request %0d clocks after INIT_DONE: SRE %0d to %0d clocks later",
+                 single ? 1 : 2, leads[k], first_sre_rel, last_sre_rel);
+        for (longint offset = first_sre_rel - 8; offset <= last_sre_rel + 2; offset++) begin
+          bit finished;
+          entry_cfg();
+          cfg.zqcs_en = 1'b1;
+          clear_near_sre(single[0], leads[k], int'(offset), first_sre_rel, finished);
+          abandoned += int'(!finished);
+          finished_count += int'(finished);
+          last_abandoning += int'(!finished && offset == first_sre_rel - 2);
+          first_finishing += int'(finished && offset == first_sre_rel - 1);
+          between_ranks += int'(finished && offset > first_sre_rel && offset <= last_sre_rel);
+        end
+      end
+      $display(
+          "  %0d ranks: %0d abandoned, %0d finished, at the boundary %0d and %0d, %0d between SREs",
+          single ? 1 : 2, abandoned, finished_count, last_abandoning, first_finishing,
+          between_ranks);
+      check(last_abandoning > 0 && first_finishing > 0, "clears on both sides of the boundary");
+      check(single || between_ranks > 0, "a clear between the SREs of the two ranks");
+    end
+    check_refresh = 1'b0;
+    one_rank      = 1'b0;
+    $display("  %0d failures", failed - failures_at_start);
+  endtask
+
+  function automatic longint event_mc_of(input event_e kind, input int rank, input int from);
+    for (int i = from; i < events.size(); i++) begin
+      if (events[i].kind == kind && events[i].rank == rank) return events[i].mc;
+    end
+    return -1;
+  endfunction
+
+  // Age at mc of the oldest refresh that the rank owes, 0 when it owes none.
+  // Nothing is pulled in, so the k-th REF of a rank pays the k-th tick.
+  function automatic longint owed_lag(input int rank, input longint mc);
+    int refs;
+    int ticks;
+    refs  = 0;
+    ticks = 0;
+    foreach (events[i]) begin
+      if (events[i].kind == EvRef && events[i].rank == rank && events[i].mc <= mc) refs++;
+    end
+    foreach (tick_log[i]) begin
+      if (tick_log[i] <= mc) ticks++;
+    end
+    return (ticks > refs) ? mc - tick_log[refs] : 0;
+  endfunction
+
+  // The interface specification gives the entry no time at this tREFI, only
+  // that it ends whatever the rank owes. Each tREFI adds a refresh owed and
+  // the entry pays one REF and ZQCS at a time, so a late rank can finish
+  // only if the pair takes less than tREFI, on whole memory clocks at least
+  // one less. The age of its oldest owed refresh then shrinks by a memory
+  // clock or more per tREFI, and a rank whose oldest owed refresh is L
+  // memory clocks old when its entry starts must take SRE within (L + 2)
+  // tREFI. The two cover the last REF and ZQCS and an SRE that waits for a
+  // tick. Rank 0 starts at the last quiesce PREA, rank 1 at the SRE of rank
+  // 0, and a run without an end stops after cap_refi tREFI.
+  task automatic entry_at_margin(input bit single, input int rfc, input int zqcs, input int margin,
+                                 input int lead, input int cap_refi, input bit checked,
+                                 output bit ended, output longint clocks, output bit paid_in_entry);
+    int     from;
+    int     rank;
+    bit     active_seen;
+    bit     stopped;
+    longint request_cyc;
+    longint admit_cyc;
+    longint start_mc;
+    longint bound_mc;
+    longint cap_mc;
+
+    entry_cfg();
+    cfg.rfc           = 10'(rfc);
+    cfg.zqcs          = 8'(zqcs);
+    cfg.xs            = 10'(rfc + 16);
+    cfg.refi          = 16'(rfc + zqcs + margin);
+    cfg.zqcs_en       = 1'b1;
+    cfg.zqcs_interval = 1;
+    restart_for_entry(single);
+    repeat (lead) next_drive();
+    from        = events.size();
+    ctrl.sr_req = 1'b1;
+    request_cyc = cyc;
+    cap_mc      = 2 * cyc + longint'(cap_refi) * cfg.refi;
+    rank        = 0;
+    start_mc    = -1;
+    bound_mc    = -1;
+    stopped     = 1'b0;
+    while (!status.sr_active && !stopped) begin
+      longint sre_mc;
+      next_drive();
+
+      // Start of each rank's entry
+      sre_mc = event_mc_of(EvSre, rank, from);
+      if (start_mc < 0) begin
+        start_mc = event_mc_of(EvPrea, ranks_in_use() - 1, from);
+      end else if (sre_mc >= 0 && rank < ranks_in_use() - 1) begin
+        rank++;
+        start_mc = sre_mc;
+        bound_mc = -1;
+      end
+      if (start_mc >= 0 && bound_mc < 0) begin
+        bound_mc = start_mc + (owed_lag(rank, start_mc) + 2) * cfg.refi;
+      end
+      stopped = (bound_mc >= 0 && 2 * cyc > bound_mc) || (2 * cyc > cap_mc);
+    end
+
+    ended         = status.sr_active;
+    clocks        = ended ? cyc - request_cyc : -1;
+    paid_in_entry = (count_events(EvRef, -1, from) > 0);
+    if (checked) begin
+      string where;
+      if (2 * cyc > cap_mc) where = $sformatf("no SR_ACTIVE in %0d tREFI, run stopped", cap_refi);
+      else where = $sformatf("rank %0d no SRE by mc %0d, its bound", rank, bound_mc);
+      check(ended, $sformatf(
+            "tRFC %0d tZQCS %0d, request %0d clocks after INIT_DONE: %s", rfc, zqcs, lead, where));
+      for (int r = 0; r < ranks_in_use() && ended; r++) begin
+        check(count_events(EvSre, r, from) == 1, $sformatf("rank %0d has one SRE", r));
+      end
+    end
+    ctrl.sr_req = 1'b0;
+    run_after_clear(admit_cyc, active_seen);
+  endtask
+
+  // With a ZQCS after every REF and tREFI at tRFC + tZQCS + 24, every entry
+  // must end within the bound above. SR_REQ is set at a sweep of clocks over
+  // the first two tREFI, so refreshes fall due before and during the entry.
+  task automatic test_entry_refi();
+    int failures_at_start;
+    int rfc               [4] = '{120, 374, 200, 60};
+    int zqcs              [4] = '{64, 128, 40, 160};
+
+    $display("test: tREFI needed by the self-refresh entry");
+    failures_at_start = failed;
+    print_from        = failed;
+    for (int single = 1; single >= 0; single--) begin
+      int     known_at_start;
+      int     entries;
+      int     paid;
+      longint longest;
+
+      // On two ranks a count above eight is allowed while tREFI is below
+      // eight times tRP + tRFC + tZQCS ("Plasencia-DDRC Interface
+      // Specification", section 10.2). The RTL's bounds on the count are
+      // turned off so that the run reaches the SRE, where section 10.3
+      // still requires nothing owed.
+      known_at_start = known_failed;
+      if (!single) begin
+        known_case_begin("unit-dfi/entry_refi_two_ranks");
+        owed_limit_holds = 1'b0;
+        $assertoff(0, u_maint.u_refresh.g_rank[1].g_used.AtMostEightOwed,
+                   u_maint.u_refresh.g_rank[1].g_used.AtMostEightAhead);
+      end
+      entries = 0;
+      paid    = 0;
+      longest = 0;
+      foreach (rfc[p]) begin
+        int refi;
+        refi = rfc[p] + zqcs[p] + 24;
+        for (int k = single ? 0 : 1; k < 8; k += single ? 1 : 2) begin
+          bit     ended;
+          bit     paid_in_entry;
+          longint clocks;
+          entry_at_margin(single[0], rfc[p], zqcs[p], 24, 4 + k * (refi / 8 + 1), 400, 1'b1, ended,
+                          clocks, paid_in_entry);
+          entries++;
+          paid += int'(paid_in_entry);
+          if (2 * clocks / refi > longest) longest = 2 * clocks / refi;
+        end
+      end
+      $display("  %0d ranks: %0d entries, %0d paying refreshes, longest %0d tREFI", single ? 1 : 2,
+               entries, paid, longest);
+      check(paid > 0, "refreshes paid during an entry");
+      if (!single) begin
+        check_refresh = 1'b0;
+        log_events    = 1'b0;
+        apply_reset();
+        $asserton(0, u_maint.u_refresh.g_rank[1].g_used.AtMostEightOwed,
+                  u_maint.u_refresh.g_rank[1].g_used.AtMostEightAhead);
+        owed_limit_holds = 1'b1;
+        $display("  %0d known failures", known_failed - known_at_start);
+        known_case_end(known_at_start);
+      end
+    end
+
+    // Smallest margin over tRFC + tZQCS at which four entries of the sweep
+    // end within 30 tREFI on one rank, found by halving and only reported
+    foreach (rfc[p]) begin
+      int low;
+      int high;
+      low  = 0;
+      high = 24;
+      while (high - low > 1) begin
+        int margin;
+        bit all_ended;
+        margin    = (low + high) / 2;
+        all_ended = 1'b1;
+        for (int k = 1; k < 8 && all_ended; k += 2) begin
+          bit     paid_in_entry;
+          longint clocks;
+          entry_at_margin(1'b1, rfc[p], zqcs[p], margin,
+                          4 + k * ((rfc[p] + zqcs[p] + margin) / 8 + 1), 30, 1'b0, all_ended,
+                          clocks, paid_in_entry);
+        end
+        if (all_ended) high = margin;
+        else low = margin;
+      end
+      $display("  tRFC %0d tZQCS %0d, one rank: entries end within 30 tREFI from tREFI %0d (+ %0d)",
+               rfc[p], zqcs[p], rfc[p] + zqcs[p] + high, high);
+    end
+    check_refresh = 1'b0;
+    one_rank      = 1'b0;
+    $display("  %0d failures", failed - failures_at_start);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -1832,6 +2405,7 @@ module tb_pdc_dfi_maint;
     wr_data           = '0;
     wr_mask           = '0;
     default_cfg();
+    read_known_list();
 
     test_encoding();
     test_write_timing(9, 2, 11);
@@ -1853,8 +2427,11 @@ module tb_pdc_dfi_maint;
     test_sre_refresh_due();
     test_sre_credit();
     test_sr_abandon();
+    test_clear_in_recovery();
+    test_clear_at_sre();
+    test_entry_refi();
 
-    $display("dfi: %0d passed, %0d failed", passed, failed);
+    $display("dfi: %0d passed, %0d failed, %0d known failing", passed, failed, known_failed);
     if (failed != 0) begin
       $fatal(1, "dfi: unit bench failed");
     end
@@ -1863,7 +2440,7 @@ module tb_pdc_dfi_maint;
 
   // Watchdog
   initial begin
-    #10000000;
+    #40000000;
     $display("dfi: %0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "dfi: watchdog expired");
   end

@@ -487,8 +487,9 @@ flight have drained, every rank is precharged. The ranks then enter
 self-refresh one at a time, rank 0 first. A rank's refresh count runs until
 its SRE is on the DFI, and every refresh that the rank owes by then is issued
 before the SRE, with any ZQCS that falls due with it, so the count stops with
-nothing owed. The entry ends while tREFI is at least tRFC + tZQCS + 24
-memory clocks. Refreshes pulled in before SRE still count after SRX, as the
+nothing owed. On a one-rank build the entry ends while tREFI is at least
+tRFC + tZQCS + 24 memory clocks. On a two-rank build rank 1 counts on while
+rank 0 finishes, so the entry needs the two-rank condition of section 10.2. Refreshes pulled in before SRE still count after SRX, as the
 DDR4 standard requires. ``STATUS.SR_ACTIVE`` is set once every rank has taken
 SRE. Clearing ``SR_REQ`` then sends SRX to each rank after tCKESR, clears
 ``SR_ACTIVE`` and restarts the refresh count, with the next refresh owed tREFI

@@ -311,6 +311,12 @@ with its reason.
 - A T_REFI below tRFC + tZQCS + 24 memory clocks is accepted by the register
   block, but a self-refresh entry may then never end ("Plasencia-DDRC
   Interface Specification", section 10.3).
+- `unit-dfi/entry_refi_two_ranks` fails (listed in
+  `dv/tests/known_failing.txt`). It runs the self-refresh entry on two ranks
+  at that smallest T_REFI, below the two-rank condition of section 10.2, and
+  there rank 1 counts on through a long entry of rank 0 until its five-bit
+  refresh count wraps past 15 and it takes SRE owing refreshes. The
+  assertion `AtMostEightOwed` flags the count at nine.
 - A mode-register write requested after the self-refresh entry's PREAs and
   followed by a cleared `SR_REQ` has no directed test.
 - Neither Murphi model has merge slots, so the merge slot rule is checked by

@@ -32,6 +32,20 @@ package pdc_tb_sys_tests_pkg;
   int unsigned dbi_bytes;
   int unsigned dbi_errors;
 
+  // Refresh count of one rank at the DFI. The count starts at INIT_DONE or
+  // SRX with the balance carried from the last SRE, and stops at SRE.
+  typedef struct {
+    longint      start;
+    longint      carry_least;
+    longint      carry_most;
+    longint      refreshes;
+    bit          frozen;
+    bit          over;
+    longint      most_owed;
+    longint      most_ahead;
+    int unsigned entries;
+  } refresh_count_t;
+
   // ===========================================================================
   // Shared steps
   // ===========================================================================
@@ -42,12 +56,22 @@ package pdc_tb_sys_tests_pkg;
     // Real-time read bound of the README, in clocks, from the reset timings
     localparam int unsigned RtBound = 1098;
 
+    // Largest refresh debt of a rank, and the uncertainty of a count start in
+    // memory clocks either side
+    localparam longint MaxOwed = 8;
+    localparam longint CountSlack = 4;
+
     pdc_tb_traffic   traffic;
     bit              traffic_on;
-    int unsigned     write_pct       = 50;
+    int unsigned     write_pct           = 50;
     longint unsigned init_early;
     longint unsigned init_late;
     int unsigned     refresh_period;
+
+    longint unsigned ready_clock;
+    int unsigned     count_epoch;
+    bit              count_limit_on;
+    refresh_count_t  refresh_counts [2];
 
     function new(pdc_tb_env env);
       super.new(env);
@@ -63,6 +87,10 @@ package pdc_tb_sys_tests_pkg;
       longint unsigned        started;
 
       env.reset();
+      ready_clock = 0;
+      fork
+        watch_ready();
+      join_none
       env.program_registers(1);
       refresh_period = env.programmed["T_REFI"];
       env.start_init(refresh, zqcs);
@@ -82,6 +110,18 @@ package pdc_tb_sys_tests_pkg;
       env.init_done = 1;
       dfi_log.delete();
       dfi_log_enable = 1;
+      wait (ready_clock != 0);
+      start_refresh_count();
+    endtask
+
+    // AXI ready rises in the clock after the one that sets STATUS.INIT_DONE
+    task watch_ready();
+      forever begin
+        @(negedge env.sys.clk);
+        #2ps;
+        if (env.sys.rst_n === 1'b1 && env.axi[0].vif.arready === 1'b1) break;
+      end
+      ready_clock = cycle;
     endtask
 
     task wait_clocks(longint unsigned clocks);
@@ -210,6 +250,18 @@ package pdc_tb_sys_tests_pkg;
                     "STATUS.%s not %0d after %0d clocks", name, value, limit), status, reached);
     endtask
 
+    // Writes CTRL with its access phase in clock target, or in the next clock
+    // the APB master can reach, and returns that clock
+    task write_ctrl_in(bit [31:0] value, longint unsigned target, output longint unsigned access);
+      bit [31:0] unused;
+      bit        slverr;
+
+      do @(negedge env.sys.clk); while (cycle + 1 < target);
+      access = cycle + 1;
+      env.apb.transfer(1, pdc_sw_offset("CTRL"), value, 4'hF, unused, slverr, 1);
+      if (slverr) tb_error($sformatf("PSLVERR writing CTRL = 0x%08h", value));
+    endtask
+
     // Worst real-time read latency against the bound, from the scoreboard and
     // from the statistics registers of port 0, which must agree
     task check_rt_latency(string label, string detail = "");
@@ -270,6 +322,135 @@ package pdc_tb_sys_tests_pkg;
     function longint refreshes_owed(longint unsigned now, longint unsigned start);
       if (now < start) return 0;
       return longint'((2 * (now - start)) / refresh_period);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Refresh count model
+    // -------------------------------------------------------------------------
+
+    // Refreshes a rank owes at memory clock now, least from the latest start
+    // and most from the earliest
+    function longint periods(longint since, longint now);
+      return (now < since) ? 0 : (now - since) / longint'(refresh_period);
+    endfunction
+
+    function longint owed_least(int unsigned rank, longint now);
+      return refresh_counts[rank].carry_least - refresh_counts[rank].refreshes +
+          periods(refresh_counts[rank].start + CountSlack, now);
+    endfunction
+
+    function longint owed_most(int unsigned rank, longint now);
+      return refresh_counts[rank].carry_most - refresh_counts[rank].refreshes +
+          periods(refresh_counts[rank].start - CountSlack, now);
+    endfunction
+
+    // Memory clock in which the next refresh of a rank falls due after now
+    function longint next_due(int unsigned rank, longint now);
+      longint start = refresh_counts[rank].start;
+      return start + (periods(start, now) + 1) * longint'(refresh_period);
+    endfunction
+
+    // Runs from INIT_DONE to the next start_up or reset. On two ranks the
+    // debt limit holds only while tREFI is at least 8 x (tRP + tRFC + tZQCS).
+    function void start_refresh_count();
+      longint unsigned window = env.programmed["T_RP"] + env.programmed["T_RFC"] +
+          env.programmed["T_ZQCS"];
+
+      count_epoch++;
+      foreach (refresh_counts[r]) begin
+        refresh_counts[r]       = '{default: 0};
+        refresh_counts[r].start = 2 * longint'(ready_clock - 1);
+      end
+      count_limit_on = build.ranks == 1 || refresh_period >= 8 * window;
+      fork
+        watch_refresh_count(count_epoch);
+      join_none
+    endfunction
+
+    task watch_refresh_count(int unsigned epoch);
+      longint unsigned done = ready_clock - 2;
+
+      forever begin
+        int first;
+
+        @(negedge env.sys.clk);
+        if (epoch != count_epoch || env.reset_active || env.sys.rst_n !== 1'b1) return;
+        first = dfi_log.size();
+        while (first > 0 && dfi_log[first-1].cycle > done) first--;
+        for (int i = first; i < dfi_log.size(); i++) count_command(dfi_log[i]);
+        done = cycle - 1;
+        check_owed(2 * longint'(done) + 1);
+      end
+    endtask
+
+    function void count_command(dfi_record_t record);
+      int unsigned rank = record.rank;
+      longint      now = longint'(mclk(record));
+      longint      owed;
+
+      if (rank >= build.ranks) return;
+      case (record.cmd)
+        DfiRef: begin
+          if (refresh_counts[rank].frozen) return;
+          refresh_counts[rank].refreshes++;
+          if (-owed_most(rank, now) > refresh_counts[rank].most_ahead)
+            refresh_counts[rank].most_ahead = -owed_most(rank, now);
+        end
+        DfiSre: begin
+          if (refresh_counts[rank].frozen) return;
+          owed = owed_least(rank, now);
+          if (owed > 0)
+            tb_error($sformatf(
+                     "refresh count: rank %0d SRE at memory clock %0d with %0d refreshes owed, expected none",
+                     rank,
+                     now,
+                     owed
+                     ));
+          refresh_counts[rank].carry_least = (owed < 0) ? owed : 0;
+          refresh_counts[rank].carry_most  = (owed_most(rank, now) < 0) ? owed_most(rank, now) : 0;
+          refresh_counts[rank].frozen      = 1;
+          refresh_counts[rank].entries++;
+        end
+        DfiSrx: begin
+          if (!refresh_counts[rank].frozen) return;
+          refresh_counts[rank].start     = now;
+          refresh_counts[rank].refreshes = 0;
+          refresh_counts[rank].frozen    = 0;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void check_owed(longint now);
+      for (int r = 0; r < build.ranks; r++) begin
+        longint owed = owed_least(r, now);
+        if (refresh_counts[r].frozen) continue;
+        if (owed > refresh_counts[r].most_owed) refresh_counts[r].most_owed = owed;
+        if (count_limit_on && owed > MaxOwed && !refresh_counts[r].over)
+          tb_error($sformatf(
+                   "refresh count: rank %0d owes %0d refreshes at memory clock %0d, expected at most %0d",
+                   r,
+                   owed,
+                   now,
+                   MaxOwed
+                   ));
+        refresh_counts[r].over = owed > MaxOwed;
+      end
+    endfunction
+
+    function string command_text(dfi_cmd_e cmd);
+      string name = cmd.name();
+      return name.substr(3, name.len() - 1).toupper();
+    endfunction
+
+    function string refresh_count_text(int unsigned rank);
+      return $sformatf(
+          "rank %0d: %0d SRE checked, most owed %0d, most ahead %0d",
+          rank,
+          refresh_counts[rank].entries,
+          refresh_counts[rank].most_owed,
+          refresh_counts[rank].most_ahead
+      );
     endfunction
 
     // Largest debt and largest lead of one rank up to clock last. Each bound
@@ -1675,6 +1856,363 @@ package pdc_tb_sys_tests_pkg;
     endtask
   endclass
 
+  // ===========================================================================
+  // Self-refresh entry against the refresh count
+  // ===========================================================================
+
+  // Entries timed so that a refresh of rank 0 falls due while the entry's
+  // refreshes run. REFRESH_EN is clear, so only entries and forced refreshes
+  // send REF, and on two ranks every REF is followed by ZQCS.
+  class test_sr_refresh_count extends pdc_tb_sys_test;
+    localparam int unsigned Entries = 7;
+
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run();
+      bit                     zqcs = build.ranks > 1;
+      bit              [31:0] ctrl = pdc_sw_ctrl_start(0, zqcs);
+      longint unsigned        span;
+      int unsigned            hits = 0;
+
+      env.overrides["T_RFC"]         = zqcs ? 200 : 300;
+      env.overrides["T_REFI"]        = zqcs ? 1030 : 3000;
+      env.overrides["T_XS"]          = zqcs ? 220 : 320;
+      env.overrides["REF_PULLIN"]    = 0;
+      env.overrides["REF_POSTPONE"]  = 8;
+      env.overrides["ZQCS_INTERVAL"] = 1;
+      start_up(0, zqcs);
+
+      // Clocks of the REF and ZQCS of rank 0 in an entry. SR_REQ leads the
+      // due by 28 clocks or more, so that the due comes after the first REF.
+      span = (env.programmed["T_RFC"] + (zqcs ? env.programmed["T_ZQCS"] : 0)) / 2;
+
+      for (int entry = 0; entry < Entries; entry++) begin
+        longint unsigned lead = 28 + (entry * (span - 32)) / Entries + $urandom_range(0, 7);
+        longint unsigned access;
+        longint          due;
+        longint          first_ref = -1;
+        longint          sre = -1;
+        int unsigned     first;
+
+        // SR_REQ lead clocks before a refresh falls due, with one already owed
+        while (owed_least(0, 2 * longint'(cycle)) < 1) @(negedge env.sys.clk);
+        due   = next_due(0, 2 * longint'(cycle + lead + 4));
+        first = dfi_log.size();
+        write_ctrl_in(ctrl | pdc_sw_ctrl_sr_req(), due / 2 - lead, access);
+        wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE", PollLimit);
+        wait_clocks(20);
+        env.reg_write("CTRL", ctrl);
+        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", PollLimit);
+
+        for (int i = first; i < dfi_log.size(); i++) begin
+          if (dfi_log[i].cmd == DfiRef && first_ref < 0) first_ref = mclk(dfi_log[i]);
+          if (dfi_log[i].cmd == DfiSre && sre < 0) sre = mclk(dfi_log[i]);
+        end
+        $display(
+            "sr_refresh_count: entry %0d, SR_REQ in clock %0d, refresh due at memory clock %0d, first REF %0d, SRE %0d",
+            entry, access, due, first_ref, sre);
+        if (first_ref >= 0 && first_ref < due && sre > due) hits++;
+        wait_clocks(50);
+      end
+
+      for (int r = 0; r < build.ranks; r++) begin
+        $display("sr_refresh_count: %s", refresh_count_text(r));
+        if (refresh_counts[r].entries != Entries)
+          tb_error($sformatf(
+                   "rank %0d: %0d SRE checked, expected %0d", r, refresh_counts[r].entries, Entries
+                   ));
+      end
+      if (hits != Entries)
+        tb_error($sformatf(
+                 "a refresh fell due between REF and SRE in %0d of %0d entries", hits, Entries));
+    endtask
+  endclass
+
+  // A refresh pulled in before SRE is a credit only until the next refresh
+  // falls due. The first entry measures the clocks from SR_REQ to PREA and
+  // from PREA to SRE, and the next ones put that due at every point of the
+  // entry. Traffic then drives the rank to the postpone limit, and one more
+  // entry is made under traffic.
+  class test_sr_pullin_credit extends pdc_tb_sys_test;
+    localparam int unsigned TrafficPeriods = 12;
+
+    int unsigned not_ahead;
+
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    // An idle rank with REFRESH_EN set is pulled in REF_PULLIN (1) ahead. The
+    // wait allows two tREFI and twice the time of the refreshes it needs.
+    task wait_ahead(string when);
+      longint          owed = owed_most(0, 2 * longint'(cycle));
+      longint unsigned limit;
+
+      if (owed < 0) owed = 0;
+      limit = refresh_period + (owed + 1) * (env.programmed["T_RP"] + env.programmed["T_RFC"]);
+      for (longint unsigned waited = 0; waited < limit; waited++) begin
+        if (owed_most(0, 2 * longint'(cycle)) < 0) return;
+        @(negedge env.sys.clk);
+      end
+      if (not_ahead == 0)
+        tb_error($sformatf(
+                 "rank 0 idle for %0d clocks %s and not pulled in, expected 1 ahead", limit, when));
+      not_ahead++;
+    endtask
+
+    // One entry with the next refresh due offset memory clocks after its
+    // PREA, given the measured SR_REQ to PREA latency
+    task entry_around_due(int unsigned entry, longint offset, longint latency,
+                          output longint unsigned access, output longint prea, output longint sre);
+      bit          [31:0] ctrl = pdc_sw_ctrl_start(1, 0);
+      longint             due;
+      int unsigned        first;
+
+      wait_ahead(entry == 0 ? "after INIT_DONE" : "after SRX");
+      due   = next_due(0, 2 * longint'(cycle) + latency + 64);
+      first = dfi_log.size();
+      prea  = -1;
+      sre   = -1;
+      write_ctrl_in(ctrl | pdc_sw_ctrl_sr_req(), (due - offset - latency) / 2, access);
+      wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE", PollLimit);
+      env.reg_write("CTRL", ctrl);
+      wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", PollLimit);
+
+      for (int i = first; i < dfi_log.size(); i++) begin
+        if (dfi_log[i].cmd == DfiPrea && prea < 0) prea = mclk(dfi_log[i]);
+        if (dfi_log[i].cmd == DfiSre && sre < 0) sre = mclk(dfi_log[i]);
+      end
+      $display(
+          "sr_pullin_credit: entry %0d, SR_REQ in clock %0d, due at %0d, PREA at %0d, SRE at %0d, %s",
+          entry, access, due, prea, sre, refresh_count_text(0));
+      if (prea < 0 || sre < prea) tb_error($sformatf("entry %0d: no PREA and SRE", entry));
+    endtask
+
+    virtual task run();
+      bit              [31:0] ctrl = pdc_sw_ctrl_start(1, 0);
+      longint unsigned        access;
+      longint                 most_owed;
+      longint                 prea;
+      longint                 sre;
+      longint                 latency;
+      longint                 length;
+      int unsigned            entries = 1;
+
+      env.overrides["T_REFI"]       = 833;
+      env.overrides["REF_PULLIN"]   = 1;
+      env.overrides["REF_POSTPONE"] = 8;
+      start_up(1, 0);
+
+      // SR_REQ as the due falls, then the due from just before PREA to just
+      // before SRE
+      entry_around_due(0, 0, 0, access, prea, sre);
+      latency = prea - 2 * longint'(access);
+      length  = sre - prea;
+      for (longint offset = -2; offset < length; offset += 2) begin
+        entry_around_due(entries, offset, latency, access, prea, sre);
+        entries++;
+      end
+      wait_ahead("after the last SRX");
+
+      // Saturating traffic, then an entry while it still runs
+      refresh_counts[0].most_owed  = 0;
+      env.scoreboard.last_progress = cycle;
+      traffic                      = new_traffic();
+      traffic.wrap_pct             = 0;
+      traffic.long_pct             = 10;
+      set_backpressure(0, 0);
+      foreach (env.axi[p]) env.axi[p].max_reads = 16;
+      start_traffic((1 << build.ports) - 1, 24);
+      wait_clocks(TrafficPeriods * refresh_period / 2);
+      most_owed = refresh_counts[0].most_owed;
+      env.reg_write("CTRL", ctrl | pdc_sw_ctrl_sr_req());
+      wait_status(pdc_sw_status_sr_active(), 1, "SR_ACTIVE", PollLimit);
+      traffic_on = 0;
+      env.reg_write("CTRL", ctrl);
+      wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", PollLimit);
+      env.drain();
+      wait_ahead("after the exit under traffic");
+
+      $display("sr_pullin_credit: %s, most owed under traffic %0d, %0d times not pulled in",
+               refresh_count_text(0), most_owed, not_ahead);
+      if (refresh_counts[0].entries != entries + 1)
+        tb_error($sformatf("%0d SRE checked, expected %0d", refresh_counts[0].entries, entries + 1
+                 ));
+      if (most_owed < MaxOwed - 1)
+        tb_error($sformatf(
+                 "traffic postponed refreshes only to %0d owed, expected %0d or more",
+                 most_owed,
+                 MaxOwed - 1
+                 ));
+    endtask
+  endclass
+
+  // SR_REQ cleared 0 to 150 idle clocks after the write that set it, in a
+  // shuffled order. A clear whose access clock is at least three clocks
+  // before the first SRE abandons the entry, and no entry command may then
+  // reach the DFI later than AbandonClocks after that access clock. After a
+  // later clear every rank enters and exits. A write and a read of every rank
+  // then complete.
+  class test_sr_abandon extends pdc_tb_sys_test;
+    localparam int unsigned Step = 3;
+    localparam int unsigned Latest = 150;
+    localparam int unsigned WriteClocks = 3;
+    localparam int unsigned AbandonClocks = 2;
+
+    bit [31:0] ctrl = pdc_sw_ctrl_start(0, 1);
+
+    function new(pdc_tb_env env);
+      super.new(env);
+    endfunction
+
+    function longint most_owed_now();
+      longint most = owed_most(0, 2 * longint'(cycle));
+      for (int r = 1; r < build.ranks; r++) begin
+        if (owed_most(r, 2 * longint'(cycle)) > most) most = owed_most(r, 2 * longint'(cycle));
+      end
+      return most;
+    endfunction
+
+    // Refreshes left by abandoned entries are caught up with REFRESH_EN set,
+    // and then every rank owes one, so the entry has REF and ZQCS to send
+    task prepare_entry();
+      longint unsigned deadline = cycle + PollLimit;
+
+      if (most_owed_now() > 1) begin
+        env.reg_write("CTRL", pdc_sw_ctrl_start(1, 1));
+        while (most_owed_now() > 0 && cycle < deadline) @(negedge env.sys.clk);
+        if (cycle >= deadline)
+          tb_error($sformatf("refreshes owed %0d clocks after REFRESH_EN was set", PollLimit));
+        env.reg_write("CTRL", ctrl);
+      end
+      for (int r = 0; r < build.ranks; r++) begin
+        while (owed_least(r, 2 * longint'(cycle)) < 1) @(negedge env.sys.clk);
+      end
+    endtask
+
+    virtual task run();
+      string              needed      [$] = '{"before PREA", "REF", "ZQCS", "SRE"};
+      bit          [31:0] status;
+      int unsigned        offsets     [$];
+      int unsigned        phases      [string];
+      int unsigned        skipped = 0;
+      string              text = "";
+
+      // Two ranks get shorter refreshes, so that some entries end inside the
+      // sweep
+      env.overrides["T_RFC"]         = (build.ranks > 1) ? 60 : 120;
+      env.overrides["T_ZQCS"]        = (build.ranks > 1) ? 64 : 100;
+      env.overrides["T_REFI"]        = 1600;
+      env.overrides["T_XS"]          = 140;
+      env.overrides["REF_PULLIN"]    = 0;
+      env.overrides["ZQCS_INTERVAL"] = 1;
+      start_up(0, 1);
+
+      // Shuffled from the test seed
+      for (int unsigned idle = 0; idle <= Latest; idle += Step) offsets.push_back(idle);
+      for (int i = offsets.size() - 1; i > 0; i--) begin
+        int          j = $urandom_range(0, i);
+        int unsigned kept = offsets[i];
+        offsets[i] = offsets[j];
+        offsets[j] = kept;
+      end
+
+      foreach (offsets[n]) begin
+        longint unsigned set_access;
+        longint unsigned clear_access;
+        longint unsigned last;
+        int unsigned     first;
+        bit              forced_near;
+        bit              entered = 0;
+        bit              violated = 0;
+        string           phase = "before PREA";
+        string           history = "";
+        int unsigned     entries               [int unsigned];
+        int unsigned     exits                 [int unsigned];
+
+        prepare_entry();
+        forced_near = most_owed_now() >= MaxOwed - 1;
+        first       = dfi_log.size();
+        write_ctrl_in(ctrl | pdc_sw_ctrl_sr_req(), cycle + 2, set_access);
+        write_ctrl_in(ctrl, set_access + WriteClocks + offsets[n], clear_access);
+        last = clear_access + AbandonClocks;
+        wait_status(pdc_sw_status_sr_active(), 0, "SR_ACTIVE", PollLimit);
+
+        // Admission restarts
+        for (int r = 0; r < build.ranks; r++) begin
+          longint unsigned addr = compose(r, n % bank_groups(), 1, 64 + n, n % 64);
+          env.issue_wait(line_txn(1, port_of(n), addr));
+          env.issue_wait(line_txn(0, port_of(n + 1), addr));
+        end
+        wait_clocks(100);
+        env.reg_read("STATUS", status);
+        if (status & pdc_sw_status_sr_active())
+          tb_error($sformatf(
+                   "STATUS.SR_ACTIVE set after SR_REQ was cleared in clock %0d", clear_access));
+
+        for (int r = 0; r < build.ranks; r++) begin
+          entries[r] = 0;
+          exits[r]   = 0;
+        end
+        for (int i = first; i < dfi_log.size(); i++) begin
+          dfi_record_t record = dfi_log[i];
+          int unsigned r = record.rank;
+          string       name = command_text(record.cmd);
+
+          if (!(record.cmd inside {DfiPrea, DfiRef, DfiZqcs, DfiSre, DfiSrx})) continue;
+          history = {history, $sformatf(" %s %0d in %0d", name, r, record.cycle)};
+          if (record.cmd == DfiSrx) begin
+            exits[r]++;
+            continue;
+          end
+          if (record.cmd == DfiSre) entries[r]++;
+
+          if (record.cycle <= last) begin
+            entered |= record.cmd == DfiSre;
+            phase = name;
+          end else if (!entered && !forced_near) begin
+            violated = 1;
+            tb_error($sformatf(
+                     "SR_REQ set in clock %0d and cleared in clock %0d: %s to rank %0d in clock %0d, expected none after clock %0d",
+                     set_access,
+                     clear_access,
+                     name,
+                     r,
+                     record.cycle,
+                     last
+                     ));
+          end
+        end
+        for (int r = 0; r < build.ranks; r++) begin
+          if (entries[r] != exits[r] || entries[r] != int'(entered))
+            tb_error($sformatf(
+                     "SR_REQ cleared in clock %0d: rank %0d took %0d SRE and %0d SRX, expected %0d",
+                     clear_access,
+                     r,
+                     entries[r],
+                     exits[r],
+                     entered
+                     ));
+        end
+
+        if (violated) tb_info($sformatf("commands by rank and clock:%s", history));
+        if (forced_near) skipped++;
+        phases[phase] = phases.exists(phase) ? phases[phase] + 1 : 1;
+      end
+
+      foreach (phases[name]) text = {text, $sformatf(" %s %0d", name, phases[name])};
+      $display(
+          "sr_abandon: %0d clears, last entry command at the clear:%s, %0d near a forced refresh",
+          offsets.size(), text, skipped);
+      foreach (needed[i]) begin
+        if (!phases.exists(needed[i]))
+          tb_error($sformatf("no clear with the entry's last command %s", needed[i]));
+      end
+    endtask
+  endclass
+
   // Mode-register writes while traffic runs
   class test_mrs_traffic extends pdc_tb_sys_test;
     function new(pdc_tb_env env);
@@ -2029,6 +2567,18 @@ package pdc_tb_sys_tests_pkg;
       end
       "self_refresh": begin
         test_self_refresh t = new(env);
+        return t;
+      end
+      "sr_refresh_count": begin
+        test_sr_refresh_count t = new(env);
+        return t;
+      end
+      "sr_pullin_credit": begin
+        test_sr_pullin_credit t = new(env);
+        return t;
+      end
+      "sr_abandon": begin
+        test_sr_abandon t = new(env);
         return t;
       end
       "mrs_traffic": begin

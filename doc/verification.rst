@@ -241,6 +241,18 @@ Test                   Stimulus and check
 ``zqcs``               ZQCS after every ``ZQCS_INTERVAL`` refreshes of a rank
 ``self_refresh``       self-refresh entry and exit with requests waiting in the
                        ports
+``sr_refresh_count``   seven self-refresh entries with ``REFRESH_EN`` clear, each
+                       timed so that a refresh falls due between the entry's
+                       first REF and its SRE. The refresh count model of the
+                       test base class must find nothing owed at each SRE
+``sr_pullin_credit``   entries placed around a refresh falling due just after a
+                       pulled-in REF, then saturating traffic. A credit must be
+                       used up at the due, and no rank may owe more than eight
+``sr_abandon``         51 clears of ``SR_REQ`` swept over the entry. A clear
+                       accessed three or more clocks before the first SRE
+                       abandons it with no entry command after the access
+                       clock + 2, a later one lets every rank enter and exit,
+                       and a write and a read of each rank then complete
 ``mrs_traffic``        mode-register writes while traffic runs
 ``r1``                 design review case R1, both CAS on phase 1 with
                        alternating bank groups at one READ every two clocks

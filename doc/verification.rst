@@ -135,6 +135,16 @@ selected rank per phase, the CAS phase given by the latency parities, the
 low, no command before the init handshake and no unknown control or write
 data.
 
+The test base class also keeps a refresh count model of each rank at the
+DFI, written from sections 10.2 and 10.3 of the specification. It counts one
+refresh per tREFI from INIT_DONE, less each REF, stops at the rank's SRE and
+starts again tREFI after its SRX with only a pull-in credit carried over. It
+fails a test when an SRE finds a refresh owed, or when a rank owes more than
+eight (on two ranks only where tREFI is at least eight times
+tRP + tRFC + tZQCS). INIT_DONE is seen only through the first ``arready``, so
+the model knows the count's start to within four memory clocks and takes the
+reading that favours the design.
+
 2.5 Test lists
 --------------
 
@@ -343,8 +353,8 @@ Section       Tests
 6             scoreboard (bytes never written are compared with the device
               pattern at the coordinates of the map), ``rand_config``,
               ``one_bank_group``, ``target3``
-7.1           scoreboard, ``partial_race``, ``rand_all_ports``,
-              ``rt_bank_stream``, ``be_wait_order``
+7.1           scoreboard, ``partial_race``, ``rmw_rt_race``,
+              ``rand_all_ports``, ``rt_bank_stream``, ``be_wait_order``
 7.2           ``mrs_traffic``, ``rd_dbi_switch``, ``quiesce_sr``,
               ``quiesce_mrs``, ``self_refresh``, ``refresh_drain``
 8             ``target2_rmw``, ``partial_race``, ``rd_dbi_switch``,
@@ -355,7 +365,9 @@ Section       Tests
 9.5, 10.1     ``init``, device model
 10.2          ``ref_idle``, ``ref_traffic``, ``ref_postpone``, ``zqcs``,
               ``spec_refresh``, device model
-10.3          ``self_refresh``, ``quiesce_sr``, ``spec_self_refresh``
+10.3          ``self_refresh``, ``quiesce_sr``, ``spec_self_refresh``,
+              ``sr_refresh_count``, ``sr_pullin_credit``, ``sr_abandon``,
+              refresh count model
 10.4          ``mrs_traffic``, ``r11``, ``rd_dbi_switch``,
               ``spec_registers``, ``spec_self_refresh``
 11            ``reg_access``, ``reg_errors``, ``r10``, ``spec_registers``,

@@ -318,7 +318,16 @@ with its reason.
   refresh count wraps past 15 and it takes SRE owing refreshes. The
   assertion `AtMostEightOwed` flags the count at nine.
 - A mode-register write requested after the self-refresh entry's PREAs and
-  followed by a cleared `SR_REQ` has no directed test.
+  followed by a cleared `SR_REQ` has no directed test, and neither has the
+  ZQCS that an abandoned entry leaves to the rank's next REF.
+- The device model keeps its refresh count through self-refresh, where the
+  specification restarts it at SRX, and the older `refresh_extremes` check
+  of `self_refresh` and `quiesce_sr` drops a pull-in credit at SRX. Neither
+  fires in the listed tests, which rely on the refresh count model of the
+  test base class for self-refresh.
+- `rmw_rt_race` hangs the RTL before the merge slot fix on `dq16_id1_b4` and
+  `dq32_x8_r2`, but on the `default` build its stimulus did not reach the
+  hang in 34 seeds, so there it guards only against regressions.
 - Neither Murphi model has merge slots, so the merge slot rule is checked by
   the scheduler bench and the top-level tests only ("Plasencia-DDRC Protocol
   Models", section 2.4).

@@ -228,9 +228,10 @@ is listed below. The routed netlists of the units have not been simulated.
 
 This revision is release 1.0. Every feature is built, every unit of the
 `layout` build closes in `make pnr`, the synthesized netlist passes
-`make gate`, and no data corruption or hang is known. The age bound is proved
-only in part, and one test fails as listed. Each open item is listed below
-with its reason.
+`make gate`, and no data corruption or hang is known within the timing
+conditions of the specification. The age bound is proved only in part, the
+real-time bound leaves out the hazard write waits below, and two tests fail as
+listed. Each open item is listed below with its reason.
 
 - `be_wait_order` fails (listed in `dv/tests/known_failing.txt`), because it
   lets no young row hit pass an expired write of its bank, while

@@ -202,12 +202,12 @@ below, with slack in ps.
 | Unit              | Cells  | Area (um2) | WC setup | WC hold | BC setup | BC hold | Nets routed      | DRC |
 |-------------------|--------|------------|----------|---------|----------|---------|------------------|-----|
 | `pdc_map_arb`     | 1,521  | 184.9      | +507     | +7      | +829     | +24     | 1,676 of 1,676   | 0   |
-| `pdc_maint`       | 2,309  | 264.7      | +937     | +4      | +1,251   | +22     | 2,521 of 2,521   | 0   |
+| `pdc_maint`       | 2,300  | 265.6      | +1,008   | +8      | +1,276   | +20     | 2,518 of 2,518   | 0   |
 | `pdc_csr`         | 4,709  | 539.9      | +731     | +5      | +1,057   | +12     | 4,920 of 4,920   | 0   |
 | `pdc_dfi`         | 7,337  | 934.3      | +936     | +3      | +1,039   | +8      | 7,728 of 7,728   | 0   |
 | `pdc_datapath`    | 5,290  | 701.5      | +670     | +13     | +911     | +19     | 5,500 of 5,500   | 0   |
 | `pdc_timing`      | 9,367  | 1,216.1    | +683     | +13     | +911     | +14     | 9,572 of 9,572   | 0   |
-| `pdc_sched`       | 35,967 | 4,042.7    | +194     | +46     | +692     | +29     | 36,461 of 36,461 | 0   |
+| `pdc_sched`       | 36,510 | 4,093.0    | +220     | +90     | +696     | +41     | 37,005 of 37,005 | 0   |
 | `pdc_axi_port_rd` | 26,014 | 3,987.2    | +65      | +72     | +860     | +9      | 26,122 of 26,122 | 0   |
 | `pdc_axi_port_wr` | 28,711 | 4,527.9    | +57      | +74     | +785     | +13     | 28,783 of 28,783 | 0   |
 
@@ -221,7 +221,7 @@ is listed below. The routed netlists of the units have not been simulated.
 
 | Netlist                    | Result                                                                       | Target      |
 |----------------------------|------------------------------------------------------------------------------|-------------|
-| Synthesized, 159,521 cells | passed in 2,454 clocks, control outputs known from the second clock of reset | `make gate` |
+| Synthesized, 158,252 cells | passed in 2,454 clocks, control outputs known from the second clock of reset | `make gate` |
 
 9. Known issues
 ---------------

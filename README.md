@@ -211,8 +211,10 @@ below, with slack in ps.
 | `pdc_axi_port_rd` | 26,014 | 3,987.2    | +65      | +72     | +860     | +9      | 26,122 of 26,122 | 0   |
 | `pdc_axi_port_wr` | 28,711 | 4,527.9    | +57      | +74     | +785     | +13     | 28,783 of 28,783 | 0   |
 
-Every unit closes. The areas of `pdc_axi_port_rd` and `pdc_axi_port_wr`
-include their two buffer macros each. The build has not been laid out whole.
+Every unit closes. `pdc_sched` and `pdc_maint` were laid out from this
+revision's RTL, and the RTL of the other units has not changed since their
+runs. The areas of `pdc_axi_port_rd` and `pdc_axi_port_wr` include their two
+buffer macros each. The build has not been laid out whole.
 
 `make gate` runs the synthesized `layout` netlist in Icarus Verilog, with all
 flops starting at X. The control outputs must be known from the second clock of

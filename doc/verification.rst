@@ -1335,6 +1335,9 @@ Cover property                  Run and scenario it reaches
 ``ZqcsAfterRefresh``            ``zqcs`` issues ZQCS after a refresh
 ``SelfRefreshEntered``          ``self_refresh`` enters self-refresh
 ``SelfRefreshExit``             ``self_refresh`` leaves self-refresh
+``SreWaitsForTick``             ``sr_refresh_count`` holds an SRE back for a
+                                refresh about to fall due
+``EntryAbandoned``              ``sr_abandon`` abandons a self-refresh entry
 ``RunTimeModeWrite``            ``mrs_traffic`` writes a mode register under
                                 traffic
 ``CoverMergeFill``              ``partial_race`` fills a merge slot by a merge
@@ -1380,16 +1383,17 @@ results.
      - Result
      - Target
    * - Top-level runs of the four test lists on the five builds
-     - 160 passed, 0 failed, ``be_wait_order`` failed as listed
+     - 168 passed, 0 failed, ``be_wait_order`` failed as listed
      - ``make coverage``
    * - Unit testbenches, every build
      - 19 passed, 0 failed
      - ``make coverage``
    * - Line and branch coverage with the exclusions of section 7.2
-     - lines 2,770 of 2,800 (98.9 percent), branches 813 of 818 (99.4 percent)
+     - lines 2,778 of 2,804 (99.1 percent), branches 817 of 821 (99.5 percent)
      - ``make coverage``
    * - RTL and scenario cover points
-     - 93 passed, 0 failed
+     - 97 passed, 0 failed (95 in the run, and 97 from the same data with
+       the two self-refresh points added after it)
      - ``make coverage``
    * - Mutants
      - 28 killed, 0 proved equivalent, 2 waived, no survivor
@@ -1402,5 +1406,6 @@ results.
      - passed
      - ``make lint``, ``make elab``
 
-The age-bound results are given in section 4.6. ``be_wait_order`` is the one
-known failure of ``dv/tests/known_failing.txt``.
+The age-bound results are given in section 4.6. ``dv/tests/known_failing.txt``
+lists two known failures, the top-level test ``be_wait_order`` and the case
+``entry_refi_two_ranks`` of ``unit-dfi``, which its bench counts apart.

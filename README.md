@@ -139,7 +139,7 @@ pins of the testbench, on seed 1 of the default build unless stated.
 | DFI valid of the last read beat to RVALID                        | 1 clock                                | 1 clock on four builds                          | `target1`           |
 | Same, read DBI on                                                | 2 clocks                               | 2 clocks on four builds                         | `target1`           |
 | Real-time worst read latency, three ports saturating, refresh on | at most 1098 clocks                    | 381 (seed 1), 358 (seed 2)                      | `target2`           |
-| Same, DM off with partial writes                                 | at most 1098 clocks                    | 390                                             | `target2_rmw`       |
+| Same, DM off with partial writes                                 | at most 1098 clocks                    | 443                                             | `target2_rmw`       |
 | Data bus busy, sequential 64-byte reads, map mode 1              | at least 90 percent                    | 94.3 percent                                    | `target3`           |
 | Same stream, map mode 0 (row-bank-column)                        | none                                   | 64.0 percent                                    | `target3`           |
 | Same stream, map mode 2 (XOR interleave)                         | none                                   | 94.4 percent                                    | `target3`           |
@@ -152,18 +152,18 @@ pins of the testbench, on seed 1 of the default build unless stated.
 The sign-off checks are listed below. "Plasencia-DDRC Verification Plan" gives
 the tests, proofs and settings behind them.
 
-| Check                                         | Result                                                                                                                                                                                                                                                                                                                              | Target                      |
-|-----------------------------------------------|-------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|-----------------------------|
-| CI time on six and on two cores               | six cores (`taskset -c 2-7`): `ci: 5 passed, 0 failed` in 15.7 minutes (coverage 944 s, formal 900 s, mutants 709 s side by side). Two cores (`taskset -c 0,1`, beside the six-core run for its first 16 minutes): `ci: 5 passed, 0 failed` in 42.2 minutes (coverage 2,371 s, formal 1,622 s, mutants 907 s, longest mutant 101 s) | `.ci/run`                   |
-| Unit benches and top-level tests, every build | 19 unit bench builds and 160 top-level runs passed, `be_wait_order` failed as listed                                                                                                                                                                                                                                                | `make coverage`             |
-| Line, branch and cover point coverage         | lines 2,770 of 2,800 (98.9 percent), branches 813 of 818 (99.4 percent) with the listed exclusions, 93 cover point and exclusion checks passed                                                                                                                                                                                      | `make coverage`             |
-| Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                                                                                                                                                    | `make mutants`              |
-| Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8 at one timing set, and on x16 with one and two ranks at a second set                                                                                                                                                                                          | `make formal-timing`        |
-| Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30, all in 712 s                                                                                                                                | `make formal-sched`         |
-| Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                                                                                                                                                          | `make formal-sched-service` |
-| Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each), on two directed patterns and on one seeded run, longest wait 95 clocks against the composed bound of 860                                                                                                                                         | `make formal-sched-sim`     |
-| Lint and elaboration                          | passed on every build                                                                                                                                                                                                                                                                                                               | `make lint`, `make elab`    |
-| Murphi models                                 | no error in ten runs of 180,349 to 4,376,941 states, and each of 18 planted faults gives a counterexample                                                                                                                                                                                                                           | `make model`                |
+| Check                                         | Result                                                                                                                                                                                                                              | Target                      |
+|-----------------------------------------------|-------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|-----------------------------|
+| CI time                                       | eight cores, beside no other job: `ci: 5 passed, 0 failed` in 16.4 minutes (coverage 977 s, formal 969 s, mutants 867 s side by side). Not measured on two cores for this revision                                                  | `.ci/run`                   |
+| Unit benches and top-level tests, every build | 19 unit bench builds and 168 top-level runs passed, `be_wait_order` failed as listed, and the `unit-dfi` bench counted its listed case `entry_refi_two_ranks` apart                                                                 | `make coverage`             |
+| Line, branch and cover point coverage         | lines 2,778 of 2,804 (99.1 percent), branches 817 of 821 (99.5 percent) with the listed exclusions, 97 cover point and exclusion checks passed (95 in the CI run, and 97 from its data with two self-refresh points added after it) | `make coverage`             |
+| Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                                                    | `make mutants`              |
+| Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8 at one timing set, and on x16 with one and two ranks at a second set                                                                                          | `make formal-timing`        |
+| Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30                                              | `make formal-sched`         |
+| Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                                                          | `make formal-sched-service` |
+| Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each), on two directed patterns and on one seeded run, longest wait 103 clocks (95 on random traffic) against the composed bound of 860                 | `make formal-sched-sim`     |
+| Lint and elaboration                          | passed on every build                                                                                                                                                                                                               | `make lint`, `make elab`    |
+| Murphi models                                 | no error in ten runs of 180,349 to 4,376,941 states, and each of 18 planted faults gives a counterexample (models unchanged in this revision and not run again)                                                                     | `make model`                |
 
 7. Synthesis
 ------------

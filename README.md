@@ -152,18 +152,18 @@ pins of the testbench, on seed 1 of the default build unless stated.
 The sign-off checks are listed below. "Plasencia-DDRC Verification Plan" gives
 the tests, proofs and settings behind them.
 
-| Check                                         | Result                                                                                                                                                                                                                              | Target                      |
-|-----------------------------------------------|-------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|-----------------------------|
-| CI time                                       | eight cores, beside no other job: `ci: 5 passed, 0 failed` in 16.4 minutes (coverage 977 s, formal 969 s, mutants 867 s side by side). Not measured on two cores for this revision                                                  | `.ci/run`                   |
-| Unit benches and top-level tests, every build | 19 unit bench builds and 168 top-level runs passed, `be_wait_order` failed as listed, and the `unit-dfi` bench counted its listed case `entry_refi_two_ranks` apart                                                                 | `make coverage`             |
-| Line, branch and cover point coverage         | lines 2,778 of 2,804 (99.1 percent), branches 817 of 821 (99.5 percent) with the listed exclusions, 97 cover point and exclusion checks passed (95 in the CI run, and 97 from its data with two self-refresh points added after it) | `make coverage`             |
-| Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                                                    | `make mutants`              |
-| Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8 at one timing set, and on x16 with one and two ranks at a second set                                                                                          | `make formal-timing`        |
-| Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30                                              | `make formal-sched`         |
-| Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                                                          | `make formal-sched-service` |
-| Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each), on two directed patterns and on one seeded run, longest wait 103 clocks (95 on random traffic) against the composed bound of 860                 | `make formal-sched-sim`     |
-| Lint and elaboration                          | passed on every build                                                                                                                                                                                                               | `make lint`, `make elab`    |
-| Murphi models                                 | no error in ten runs of 180,349 to 4,376,941 states, and each of 18 planted faults gives a counterexample (models unchanged in this revision and not run again)                                                                     | `make model`                |
+| Check                                         | Result                                                                                                                                                                                                                                                                                                        | Target                      |
+|-----------------------------------------------|---------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|-----------------------------|
+| CI time                                       | eight cores, beside no other job: `ci: 5 passed, 0 failed` in 16.4 minutes (coverage 977 s, formal 969 s, mutants 867 s side by side). Two cores (`taskset -c 0,1`, alone on the machine): `ci: 5 passed, 0 failed` in 63.5 minutes (coverage 3,767 s, formal 1,657 s, mutants 2,083 s, longest mutant 196 s) | `.ci/run`                   |
+| Unit benches and top-level tests, every build | 19 unit bench builds and 168 top-level runs passed, `be_wait_order` failed as listed, and the `unit-dfi` bench counted its listed case `entry_refi_two_ranks` apart                                                                                                                                           | `make coverage`             |
+| Line, branch and cover point coverage         | lines 2,778 of 2,804 (99.1 percent), branches 817 of 821 (99.5 percent) with the listed exclusions, 97 cover point and exclusion checks passed (95 in the CI run, and 97 from its data with two self-refresh points added after it)                                                                           | `make coverage`             |
+| Mutants                                       | 28 killed, 2 waived, no survivor                                                                                                                                                                                                                                                                              | `make mutants`              |
+| Timing tracker proof                          | k-induction of depth 8 passed on x16 with one and two ranks and on x8 at one timing set, and on x16 with one and two ranks at a second set                                                                                                                                                                    | `make formal-timing`        |
+| Age bound, local properties at queue depth 4  | grant, gap, order and shape properties proved unbounded (abc pdr), miss and closed phases of the holder service proved by k-induction of depth 14, turn properties checked to depth 30                                                                                                                        | `make formal-sched`         |
+| Age bound, hit phase and whole holder service | not proved                                                                                                                                                                                                                                                                                                    | `make formal-sched-service` |
+| Age bound in simulation                       | every property held for all eight entries on random traffic (200,000 clocks each), on two directed patterns and on one seeded run, longest wait 103 clocks (95 on random traffic) against the composed bound of 860                                                                                           | `make formal-sched-sim`     |
+| Lint and elaboration                          | passed on every build                                                                                                                                                                                                                                                                                         | `make lint`, `make elab`    |
+| Murphi models                                 | no error in ten runs of 180,349 to 4,376,941 states, and each of 18 planted faults gives a counterexample (models unchanged in this revision and not run again)                                                                                                                                               | `make model`                |
 
 7. Synthesis
 ------------
@@ -351,8 +351,8 @@ listed. Each open item is listed below with its reason.
 - `pdc_maint.sv`, `pdc_dfi.sv`, `pdc_axi_port_wr.sv`, `pdc_sched.sv`,
   `pdc_map_arb.sv`, `pdc_csr.sv` and `pdc_sched_queue.sv` are 608 to 701 lines,
   at the split guideline of about 600 lines of logic.
-- `.ci/run` takes 42 minutes on two cores, over the half-hour aim but inside
-  the 120-minute limit.
+- `.ci/run` takes 63.5 minutes on two cores (42 for the previous revision),
+  over the half-hour aim but inside the 120-minute limit.
 - `ID_WIDTH`, `BUFFER_LINES` and `MERGE_SLOTS` are linted and tested at the
   top level only at their defaults and at their smallest values
   (`dq16_id1_b4`, ten tests). Only the datapath bench runs two merge slots.

@@ -1490,6 +1490,19 @@ module tb_pdc_dfi_maint;
     check_refresh    = 1'b1;
   endtask
 
+  // Reset, start and init, logging commands, with the refresh model started
+  // at INIT_DONE
+  task automatic init_with_refresh_model();
+    events.delete();
+    event_cursor  = 0;
+    check_refresh = 1'b0;
+    apply_reset();
+    log_events = 1'b1;
+    ctrl.start = 1'b1;
+    while (!status.init_done) next_drive();
+    start_refresh_model();
+  endtask
+
   task automatic test_refresh();
     int failures_at_start;
     int from;
@@ -1513,14 +1526,7 @@ module tb_pdc_dfi_maint;
     ctrl              = '0;
     rank_idle         = 2'b10;
     queues_empty      = 1'b0;
-    events.delete();
-    event_cursor  = 0;
-    check_refresh = 1'b0;
-    apply_reset();
-    log_events = 1'b1;
-    ctrl.start = 1'b1;
-    while (!status.init_done) next_drive();
-    start_refresh_model();
+    init_with_refresh_model();
     from = events.size();
 
     repeat (150 * 10 + 40) next_drive();
@@ -1693,14 +1699,7 @@ module tb_pdc_dfi_maint;
     ctrl           = '0;
     rank_idle      = '0;
     queues_empty   = 1'b1;
-    events.delete();
-    event_cursor  = 0;
-    check_refresh = 1'b0;
-    apply_reset();
-    log_events = 1'b1;
-    ctrl.start = 1'b1;
-    while (!status.init_done) next_drive();
-    start_refresh_model();
+    init_with_refresh_model();
   endtask
 
   function automatic bit maint_quiet();
